@@ -12,8 +12,22 @@ and block ``j`` of the unit, ``C = E_K(P xor T) xor T`` with
 ``T = E_KT(N) * alpha^j`` and ``j`` counting from 0. Doubling by alpha shifts
 the tweak left as a little-endian 128-bit integer and folds ``0x87`` into the
 low byte when bit 127 falls out. ``N`` is encoded as 16 little-endian bytes,
-as OpenSSL's XTS takes its IV. ``K`` and ``K_T`` must differ. A unit has at
-most 2^20 blocks.
+as OpenSSL's XTS takes its IV. ``K`` and ``K_T`` must differ. A data unit
+is any number of bytes from 16 to 2^24, so it has at most 2^20 blocks when
+its partial block counts as one.
+
+A unit of ``u`` bytes has ``m = floor(u / 16)`` full blocks ``P_0`` to
+``P_{m-1}`` and, when ``b = u mod 16`` is not zero, a tail ``P_m`` of ``b``
+bytes. Such a unit is ciphered with ciphertext stealing as IEEE 1619 defines
+it. Encryption computes ``CC = E(P_{m-1}, T_{m-1})``, sends the first ``b``
+bytes of ``CC`` as the tail ``C_m`` and encrypts ``P_m`` followed by the last
+``16 - b`` bytes of ``CC`` with ``T_m`` to give ``C_{m-1}``. Decryption
+deciphers ``C_{m-1}`` with ``T_m`` and the recombined block with
+``T_{m-1}``. The egress carries ``C_{m-1}`` and then ``C_m``, in stream
+order, so the unit's bytes leave in the same places as they came in. The
+result is what OpenSSL's XTS gives for the whole unit at its true length.
+We call ``P_{m-1}`` (or ``C_{m-1}``) the unit's held block and the two
+together a stealing pair.
 
 Builds and clocking
 -------------------
@@ -211,6 +225,22 @@ For example, a 4096-byte write with 4096-byte units sent as chunks of 100,
 3000 and 996 bytes produces egress chunks of 96, 2992 and 1008 bytes, with 4
 and then 12 bytes held between them.
 
+A stealing pair always leaves with the chunk that completes its tail. A
+chunk that completes a unit's held block but not its tail therefore emits 16
+bytes fewer than the table gives, and the chunk that completes the tail
+emits those 16 bytes more, ahead of the tail. ``open`` counts the bytes of
+an incomplete block or tail only, so it stays at most 15, and a held block
+never counts in it.
+
+For example, a write of one 520-byte unit (32 full blocks and an 8-byte
+tail) sent as chunks of 512 and 8 bytes produces egress chunks of 496 and 24
+bytes. The first chunk completes ``P_0`` to ``P_31``, and ``P_31`` is held.
+The second holds the tail, so it emits ``C_31`` and the 8 bytes of ``C_32``
+with ``io_end``. Sent as chunks of 500 and 20 bytes instead, the same write
+produces egress chunks of 496 and 24 bytes too, because the first chunk
+completes only ``P_0`` to ``P_30`` and leaves 4 bytes open. A chunk of 16
+bytes that completes nothing but a held block emits no beat.
+
 Egress backpressure never drops or repeats a beat. ``tdata`` and ``tuser``
 hold while ``tvalid`` is high and ``tready`` low.
 
@@ -262,8 +292,11 @@ egress chunk is accepted. A descriptor whose handshake is in a later cycle
 than that beat's handshake finds the context free.
 
 An accepted descriptor can still start a failed I/O. Such an I/O consumes and
-emits every byte with the normal byte accounting, all of them as zeros with
-the error flag, and sets the context's error code. The checks, in order:
+emits every byte, all of them as zeros with the error flag, and sets the
+context's error code. It holds no block, so its byte accounting is the table
+above without the stealing rule. The checks, in order, where ``u`` is the
+namespace's unit size, ``m = floor(u / 16)`` and ``e`` is the I/O's end
+measured from the start of the unit it ends in (``0 < e <= u``):
 
 .. list-table::
    :header-rows: 1
@@ -272,16 +305,26 @@ the error flag, and sets the context's error code. The checks, in order:
      - Code
    * - namespace at or above ``NumNs``, or not enabled
      - 1
-   * - ``j`` at or past the unit's block count (``j >= unit bytes / 16``)
+   * - ``j`` past the unit's last block (``j > m``, or ``j = m`` when ``u``
+       is a multiple of 16)
      - 2
+   * - the I/O splits a stealing pair: it starts at a tail (``j = m`` when
+       ``u`` is not a multiple of 16), or it ends after a unit's held block
+       and before the end of its tail (``m * 16 <= e < u``)
+     - 3
    * - ``N`` below the namespace's first unit or above its last unit
      - 4
-   * - byte length not a multiple of 16
+   * - the I/O does not end on a block boundary or at a unit end (``e`` is
+       not a multiple of 16 and not ``u``)
      - 5
 
-An I/O may end only on a block boundary. Because every unit is a whole
-number of blocks, that also covers the unit end. With ciphertext stealing a
-unit's last partial block will be allowed as an end as well.
+So an I/O may end on any block boundary that does not split a stealing pair,
+or at the end of a unit, tail included, and it may start at a unit's held
+block and run through its tail. For a unit size that is a multiple of 16
+the checks come down to ``j < u / 16`` and a byte length that is a multiple
+of 16. For other unit sizes intake works out ``e`` with a short iterative
+remainder, so a descriptor of such a namespace takes up to 40 cycles longer
+to be accepted.
 
 Key scopes and units
 --------------------
@@ -329,8 +372,9 @@ Errors
        The context's error code is set to 7 (idle) or 8 (other direction).
        A context at or above ``NumCtx`` sets ``GLOBAL_ERR`` instead
    * - chunk with more bytes than the I/O has left (code 9)
-     - the whole chunk and the held bytes leave as zeros with the error flag
-       and ``io_end``, which ends the I/O
+     - the whole chunk, the open bytes and a held block leave as zeros with
+       the error flag and ``io_end``, which ends the I/O. The egress count
+       is ``open + c``, plus 16 when a block was held
    * - framing fault (code 10)
      - see Framing
    * - unit out of scope, namespace disabled or recommitted, slot empty,
@@ -345,12 +389,71 @@ byte, so the stream stays aligned. A context records the first error code it
 sees until software clears it, and every recorded error raises the context
 error interrupt when it is enabled.
 
-Abort is not built yet. The ``CTX_ABORT`` register answers with ``PSLVERR``.
-When it is built, an abort will queue a marker at ingress behind every chunk
-already accepted, later chunks of the context will count as idle-context
-chunks, its open bytes will be dropped, and the context will be freed only
-when the marker has passed egress and any first-tweak request of the I/O has
-returned.
+A stealing pair fails as a whole. When the held block, the tail or the
+recombined block fails for any reason (scope, namespace, slot, zeroize,
+reload, framing or overrun), both ``C_{m-1}`` and ``C_m`` leave as zeros
+with the error flag, and every later piece of the I/O fails. The recombined
+block reads its slot again when it enters the cipher, so a slot that closes
+or is loaded again between the held block and the recombined block fails
+the pair with code 13. A held block never leaves as plaintext or as the
+unrecombined output of the cipher. A reset drops every held block.
+
+There is no abort. An I/O that the host cannot finish, for example after a
+host DMA error, is ended by sending its remaining bytes with any data and
+discarding the output, or by a reset of the block.
+
+Commands that meet traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Namespace and slot commands may be given at any time, while I/Os that use
+the namespace or slot are running. Which blocks a command reaches depends on
+the cycle, so the outcome is given as a rule that holds for every timing.
+Every piece of an I/O is one of two things: its correct output, or zeros with
+the error flag. Once a piece of an I/O has failed, every later piece of that
+I/O fails too, in stream order, and the context records the code of the
+first failure. A stealing pair counts as one piece here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Pieces that may fail
+     - Code
+   * - zeroize of slot ``s``
+     - a piece whose unit uses slot ``s`` and that reads its key after the
+       command's write to ``SLOT_CMD``. A piece that read the key earlier is
+       correct. A piece that leaves egress before the write cannot fail, and
+       a piece of a unit that uses slot ``s`` whose last ingress beat is
+       accepted after ``ZERO_STATUS`` shows done always fails
+     - 13
+   * - load of slot ``s`` after a zeroize
+     - a unit whose tweak was made before the load completed fails when it
+       is issued (its generation differs). A unit whose tweak is made after
+       the load completed uses the new key, so across a zeroize and a load
+       each unit of a running I/O is correct under the old key, correct
+       under the new key or failed, and once a unit has used the new key no
+       later unit of the I/O uses the old one
+     - 13
+   * - disable of namespace ``n``
+     - the first piece of a unit of ``n`` that is issued after the command,
+       and every later piece. A unit that has issued its first piece
+       finishes with its key
+     - 12, or 1 when the unit's tweak was made after the disable
+   * - commit of namespace ``n`` (after a disable)
+     - as for a disable: units of an I/O whose descriptor was accepted
+       before the commit fail from the first unit issued after it
+     - 12, or 1 when the unit's tweak was made while ``n`` was disabled
+   * - load, zeroize or namespace command on another slot or namespace,
+       register reads, error clears
+     - none
+     - 
+
+A piece of a unit that started before a command is never correct with the
+key of another slot or with another namespace entry. A descriptor accepted
+while its namespace is disabled fails with code 1, and one accepted after a
+commit uses the new entry. Because pieces of the same I/O leave in order,
+a test can check the rule by finding the first failed piece of each I/O and
+comparing every piece before it with the expected output.
 
 Key slots
 ---------
@@ -396,6 +499,15 @@ loaded aborts the load (result 7). A load into a closing slot is refused
 (result 5). Load and zeroize have separate busy bits and do not wait for
 each other.
 
+Once ``ZERO_STATUS`` shows a zeroize done, no part of the slot's ``K``,
+``K_T`` or reverse material, and none of their round keys, is left in any
+flop, latch or RAM output of the block. Blocks of other slots keep moving
+while it runs. A cipher stage that holds no block holds a zero key, a key
+read port gives zeros except in the cycle that answers a read of a valid
+slot that is not closing, and the unwrap engine clears every register that
+held key material or the key-encryption key's round keys when a load ends,
+whatever its result, and when a load is aborted.
+
 Reset
 -----
 
@@ -415,7 +527,10 @@ when reset is asserted is lost, and the host must send it again.
 Registers
 ---------
 
-APB4 accesses are 32 bits wide and take no wait states. ``pprot`` is
+APB4 accesses are 32 bits wide. Every access takes exactly one wait state:
+``pready`` is low in the first cycle of the access phase and high in the
+second, which carries ``prdata`` and ``pslverr``. A write takes effect at
+the end of that second cycle. ``pprot`` is
 ignored. ``PSLVERR`` is returned for an address with no register, a write to
 a read-only register, a command while the engine it needs is busy or not
 ready, a slot operation other than 1 or 2, and a write to a command register
@@ -517,10 +632,6 @@ Reserved bits read as zero.
      - ``CTX_STATE``
      - RO
      - [0] busy, [1] direction, [2] setup pending, [12:8] error code
-   * - 0x10C
-     - ``CTX_ABORT``
-     - WO
-     - not built, answers ``PSLVERR``
    * - 0x110
      - ``DESC_ERR``
      - RO / W1C
@@ -553,7 +664,7 @@ entry unchanged:
      - 7
    * - entry enabled (disable it first)
      - 2
-   * - unit size not a multiple of 16, below 16 or above 2^24
+   * - unit size below 16 or above 2^24
      - 3
    * - first unit above last unit
      - 6
@@ -561,8 +672,9 @@ entry unchanged:
        ``base + (last >> s) - (first >> s)``, rotation: ``base + m - 1``
      - 4
    * - a key covering more blocks than the limit over the range from first
-       to last unit, where a key covers its units times unit size / 16
-       blocks (see below)
+       to last unit, where a key covers its units times
+       ``ceil(unit size / 16)`` blocks, a tail counting as a block (see
+       below)
      - 5
    * - none
      - 1 (committed)
@@ -589,4 +701,8 @@ cycles after its last ingress beat, the first block of a chunk included.
 With 512-byte units the small build carries at least 90% of 128 bits per
 cycle per direction. The large build's targets are 95% of 256 bits per cycle
 per direction with 4 KiB units, 512-byte chunks from 64 interleaved contexts,
-random slots and both directions busy, and 88% with 512-byte units.
+random slots and both directions busy, and 88% with 512-byte units. A unit
+with a tail costs its direction about one cipher latency of idle slots,
+because the recombined block goes through the cipher after the held block
+has left it, and no throughput target covers such units. Blocks that are not
+part of a stealing pair keep the 40-cycle latency.

@@ -55,7 +55,6 @@ package sj_pkg;
     ErrScope       = 5'd11,
     ErrEpoch       = 5'd12,
     ErrSlot        = 5'd13,
-    ErrAbort       = 5'd14,
     ErrUnitWrap    = 5'd15
   } err_code_e;
 
@@ -139,7 +138,10 @@ package sj_pkg;
   // Plan segment, planner to repacker. A segment consumes seg_bytes of the
   // chunk and emits (open_bytes + seg_bytes) / 16 full pieces, plus one short
   // piece with the remainder when flush is set. Without flush the remainder
-  // is written to the carry record at chunk_last.
+  // is written to the carry record at chunk_last. With hold the last full
+  // piece is the held block of a unit with a tail, with tail the short piece
+  // is that unit's tail, and with out_last the segment holds the last piece
+  // of the chunk that reaches egress.
   typedef struct packed {
     logic [CtxW-1:0]        ctx;
     logic                   chunk_first;
@@ -147,6 +149,9 @@ package sj_pkg;
     logic [OpenBytesW-1:0]  open_bytes;
     logic [ChunkBytesW-1:0] seg_bytes;
     logic                   flush;
+    logic                   hold;
+    logic                   tail;
+    logic                   out_last;
     logic                   unit_begin;
     logic                   tq_pop;
     logic [UnitW-1:0]       unit;
@@ -154,11 +159,16 @@ package sj_pkg;
     logic                   idle;
   } seg_t;
 
-  // One piece: a full block or a short piece of 1 to 15 bytes from byte 0
+  // One piece: a full block or a short piece of 1 to 15 bytes from byte 0.
+  // hold marks the last full block of a unit with a tail, tail that unit's
+  // tail, and out_last the chunk's last piece that reaches egress.
   typedef struct packed {
     logic [BlockW-1:0]      data;
     logic [PieceBytesW-1:0] bytes;
     logic                   fail;
+    logic                   hold;
+    logic                   tail;
+    logic                   out_last;
   } piece_t;
 
   // Flags of one repacker output group, shared by its lanes. unit_begin and
@@ -174,18 +184,42 @@ package sj_pkg;
     logic             idle;
   } group_t;
 
-  // Tag that travels through a cipher lane beside the block
+  // Tag that travels through a cipher lane beside the block. chunk_last marks
+  // the chunk's last piece that reaches egress.
   typedef struct packed {
     logic [CtxW-1:0]        ctx;
     logic [PieceBytesW-1:0] bytes;
     logic                   fail;
     logic                   chunk_last;
+    logic                   hold;
+    logic                   tail;
+    logic                   recomb;
     logic                   tweak;
   } lane_tag_t;
 
   localparam int LaneTagW = $bits(lane_tag_t);
 
-  // Finished piece, sequencer to egress
+  // Finished piece, sequencer to stealing unit. A hold piece carries the
+  // cipher output of a unit's last full block, a tail piece the tail's own
+  // bytes as they entered, and a recomb piece the recombined block's output.
+  typedef struct packed {
+    logic [BlockW-1:0]      data;
+    logic [PieceBytesW-1:0] bytes;
+    logic [CtxW-1:0]        ctx;
+    logic                   fail;
+    logic                   chunk_last;
+    logic                   hold;
+    logic                   tail;
+    logic                   recomb;
+  } seq_piece_t;
+
+  // Held block in the steal record
+  typedef struct packed {
+    logic [BlockW-1:0] data;
+    logic              fail;
+  } steal_rec_t;
+
+  // Finished piece, stealing unit to egress
   typedef struct packed {
     logic [BlockW-1:0]      data;
     logic [PieceBytesW-1:0] bytes;

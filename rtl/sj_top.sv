@@ -114,8 +114,6 @@ module sj_top
   logic                                            ctx_reg_busy;
   logic                                            ctx_reg_dir;
   logic                                            ctx_reg_pending;
-  logic                                            reg_ctx_abort_valid;
-  logic           [     CtxW-1:0]                  reg_ctx_abort_ctx;
   logic                                            ctx_reg_refuse_valid;
   refuse_e                                         ctx_reg_refuse_cause;
   logic           [     CtxW-1:0]                  ctx_reg_refuse_ctx;
@@ -366,8 +364,6 @@ module sj_top
       .ctx_reg_busy        (ctx_reg_busy),
       .ctx_reg_dir         (ctx_reg_dir),
       .ctx_reg_pending     (ctx_reg_pending),
-      .reg_ctx_abort_valid (reg_ctx_abort_valid),
-      .reg_ctx_abort_ctx   (reg_ctx_abort_ctx),
       .ctx_reg_refuse_valid(ctx_reg_refuse_valid),
       .ctx_reg_refuse_cause(ctx_reg_refuse_cause),
       .ctx_reg_refuse_ctx  (ctx_reg_refuse_ctx),
@@ -509,8 +505,6 @@ module sj_top
       .ctx_reg_busy        (ctx_reg_busy),
       .ctx_reg_dir         (ctx_reg_dir),
       .ctx_reg_pending     (ctx_reg_pending),
-      .reg_ctx_abort_valid (reg_ctx_abort_valid),
-      .reg_ctx_abort_ctx   (reg_ctx_abort_ctx),
       .ctx_reg_refuse_valid(ctx_reg_refuse_valid),
       .ctx_reg_refuse_cause(ctx_reg_refuse_cause),
       .ctx_reg_refuse_ctx  (ctx_reg_refuse_ctx),

@@ -100,7 +100,6 @@
 /* Contexts and errors */
 #define SJ_ICE_CTX_SEL       0x100u
 #define SJ_ICE_CTX_STATE     0x104u
-#define SJ_ICE_CTX_ABORT     0x10Cu
 #define SJ_ICE_DESC_ERR      0x110u
 #define SJ_ICE_GLOBAL_ERR    0x114u
 #define SJ_ICE_CTX_ERR_PEND(w) (0x180u + 4u * (w))
@@ -127,7 +126,6 @@
 #define SJ_ICE_ERR_SCOPE        11u
 #define SJ_ICE_ERR_EPOCH        12u
 #define SJ_ICE_ERR_SLOT         13u
-#define SJ_ICE_ERR_ABORT        14u
 #define SJ_ICE_ERR_UNIT_WRAP    15u
 
 #endif

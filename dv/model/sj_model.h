@@ -97,7 +97,6 @@ constexpr uint32_t kSlotSel = 0x0D8;
 constexpr uint32_t kSlotState = 0x0DC;
 constexpr uint32_t kCtxSel = 0x100;
 constexpr uint32_t kCtxState = 0x104;
-constexpr uint32_t kCtxAbort = 0x10C;
 constexpr uint32_t kDescErr = 0x110;
 constexpr uint32_t kGlobalErr = 0x114;
 constexpr uint32_t kCtxErrPend0 = 0x180;
@@ -549,10 +548,6 @@ class Model {
           e.mask = 0;
         }
         break;
-      case reg::kCtxAbort:
-        e.mask = 0;
-        e.slverr = true;
-        break;
       case reg::kDescErr:
         e.data = (desc_err_ ? 1u : 0u) | (desc_err_cause_ << 1) | (desc_err_ctx_ << 8);
         if (!desc_err_) e.mask = ~0xFF06u;
@@ -596,7 +591,6 @@ class Model {
       case reg::kZeroStatus:
       case reg::kSlotState:
       case reg::kCtxState:
-      case reg::kCtxAbort:
         e.slverr = true;
         break;
       case reg::kIrqStatus:

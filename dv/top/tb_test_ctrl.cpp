@@ -802,15 +802,13 @@ void regs(Env& env) {
     env.rd(addr);
   }
 
-  // Addresses without a register, and the abort register that is not built
-  const uint32_t holes[] = {0x00C, 0x018, 0x01C, 0x044, 0x07C, 0x0E0,
-                            0x108, 0x118, 0x17C, 0x1A0, 0x200, 0xFFC};
+  // Addresses without a register
+  const uint32_t holes[] = {0x00C, 0x018, 0x01C, 0x044, 0x07C, 0x0E0, 0x108,
+                            0x10C, 0x118, 0x17C, 0x1A0, 0x200, 0xFFC};
   for (uint32_t addr : holes) {
     env.rd(addr);
     env.wr(addr, 0x12345678);
   }
-  env.rd(sj::reg::kCtxAbort);
-  env.wr(sj::reg::kCtxAbort, 1);
 
   // Staging registers read as zero
   for (uint32_t w = 0; w < sj::reg::kKeyWrapWords; w++) {

@@ -53,8 +53,6 @@ module sj_regs
     input  logic               ctx_reg_busy,
     input  logic               ctx_reg_dir,
     input  logic               ctx_reg_pending,
-    output logic               reg_ctx_abort_valid,
-    output logic    [CtxW-1:0] reg_ctx_abort_ctx,
     input  logic               ctx_reg_refuse_valid,
     input  refuse_e            ctx_reg_refuse_cause,
     input  logic    [CtxW-1:0] ctx_reg_refuse_ctx,
@@ -84,9 +82,7 @@ module sj_regs
   assign reg_km_zero_start   = any_zero && km_reg_ready && !km_reg_zero_busy;
   assign reg_km_zero_slot    = any_zero_slot;
 
-  // Aborts are not modelled, and the status and APB read paths are tied off
-  assign reg_ctx_abort_valid = 1'b0;
-  assign reg_ctx_abort_ctx   = '0;
+  // The status and APB read paths are tied off
   assign reg_km_sel          = '0;
   assign reg_ctx_sel         = '0;
   assign prdata              = '0;

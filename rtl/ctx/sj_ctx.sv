@@ -50,11 +50,6 @@ module sj_ctx
     output logic                ctx_reg_busy,
     output logic                ctx_reg_dir,
     output logic                ctx_reg_pending,
-    // Abort is not built yet, so these are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                reg_ctx_abort_valid,
-    input  logic     [CtxW-1:0] reg_ctx_abort_ctx,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                ctx_reg_refuse_valid,
     output refuse_e             ctx_reg_refuse_cause,
     output logic     [CtxW-1:0] ctx_reg_refuse_ctx,

@@ -57,8 +57,6 @@ module sj_regs
     input  logic               ctx_reg_busy,
     input  logic               ctx_reg_dir,
     input  logic               ctx_reg_pending,
-    output logic               reg_ctx_abort_valid,
-    output logic    [CtxW-1:0] reg_ctx_abort_ctx,
     input  logic               ctx_reg_refuse_valid,
     input  refuse_e            ctx_reg_refuse_cause,
     input  logic    [CtxW-1:0] ctx_reg_refuse_ctx,
@@ -93,7 +91,6 @@ module sj_regs
   localparam logic [WordW-1:0] AddrSlotState = WordW'('h0DC >> 2);
   localparam logic [WordW-1:0] AddrCtxSel = WordW'('h100 >> 2);
   localparam logic [WordW-1:0] AddrCtxState = WordW'('h104 >> 2);
-  localparam logic [WordW-1:0] AddrCtxAbort = WordW'('h10C >> 2);
   localparam logic [WordW-1:0] AddrDescErr = WordW'('h110 >> 2);
   localparam logic [WordW-1:0] AddrGlobalErr = WordW'('h114 >> 2);
   localparam logic [WordW-1:0] AddrErrPend0 = WordW'('h180 >> 2);
@@ -243,9 +240,6 @@ module sj_regs
   assign reg_km_sel = slot_sel_q;
   assign reg_ctx_sel = ctx_sel_q;
 
-  // Abort is not built, so the register answers with PSLVERR
-  assign reg_ctx_abort_valid = 1'b0;
-  assign reg_ctx_abort_ctx = '0;
 
   // Context error pending bits
   logic [PendWords*32-1:0] ctx_err_pend;
@@ -328,7 +322,6 @@ module sj_regs
           read_data[2] = ctx_reg_pending;
           read_data[12:8] = (32'(ctx_sel_q) < NumCtx) ? ctx_err_code_q[ctx_sel_q[CtxIdxW-1:0]] : '0;
         end
-        AddrCtxAbort:  read_error = 1'b1;
         AddrDescErr: begin
           read_data[0]    = desc_err_valid_q;
           read_data[2:1]  = desc_err_cause_q;

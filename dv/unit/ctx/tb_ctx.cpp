@@ -512,8 +512,6 @@ class Bench {
     dut_->twk_ctx_req_ready = 0;
     dut_->twk_ctx_setup_done = 0;
     dut_->eg_ctx_free_valid = 0;
-    dut_->reg_ctx_abort_valid = 0;
-    dut_->reg_ctx_abort_ctx = 0;
     dut_->reg_ctx_sel = 0;
   }
 
