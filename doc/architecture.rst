@@ -81,6 +81,10 @@ Units
    * - AES lanes
      - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
      - forward and inverse cipher, 28 stages, key per block
+   * - ciphertext stealing
+     - ``sj_cts``
+     - steal record, the held block of each context, recombined blocks sent
+       back to the sequencer, the order of a stealing pair at egress
    * - egress
      - ``sj_egress``
      - egress buffer, packing of pieces into beats, sideband, skid buffer
@@ -118,6 +122,19 @@ Plan segment (``ctx_ing_seg``)
    complete a block before the chunk ends are folded into the previous
    segment, because a unit starts in the chunk that emits its first piece.
 
+Stealing flags of a segment
+   ``hold`` marks a segment whose last full piece is the held block of a
+   unit with a tail, and ``tail`` a segment whose ``flush`` piece is that
+   unit's tail. A unit's tail ends its segment, so the planner sets
+   ``flush`` at the end of every unit with a tail, not only at the I/O end.
+   ``out_last`` marks the segment that holds the chunk's last piece that
+   reaches egress, which is the last piece of the chunk unless the chunk
+   ends with a held block. When the chunk's last segment is nothing but a
+   held block (units of 17 to 31 bytes), ``out_last`` goes on the segment
+   before it, and a chunk whose egress byte count is zero has no
+   ``out_last``. A failed descriptor's I/O and an idle chunk never set
+   ``hold`` or ``tail``.
+
 Piece group (``ing_seq_*``)
    The repacker sends up to ``Lanes`` pieces a cycle, all from one segment, as
    ``group_t`` flags plus a ``piece_t`` and a valid bit per lane. Lanes fill
@@ -126,6 +143,9 @@ Piece group (``ing_seq_*``)
    ``tq_pop`` apply to the lane 0 piece of a segment's first group.
    ``piece_t.fail`` is set on a piece that holds any byte of a beat that
    failed a framing check. ``group_t.fail`` and ``idle`` copy the segment.
+   ``piece_t.hold`` and ``tail`` copy the segment's flags onto its held block
+   and its tail, and ``out_last`` is set on the piece the segment's
+   ``out_last`` names: its tail, or else its last piece that is not held.
 
 Tweak request (``ctx_twk_req``)
    Three requesters (encrypt planner, decrypt planner, descriptor intake)
@@ -159,11 +179,48 @@ Lane slot for tweaks (``twk_seq_lane_*``)
    sequencer issues no data there. The raw cipher output comes back on
    ``seq_twk_lane_*`` exactly ``LaneLatency`` cycles later.
 
-Finished pieces and credits (``seq_eg_*``)
-   The sequencer sends finished pieces to egress without a ready, because it
-   issues a piece into a lane only while it holds an egress credit for it.
-   It starts with ``EgressDepth`` credits. Egress returns one credit for each
-   piece that leaves its buffer, on ``eg_seq_credit`` as a count per cycle.
+Finished pieces (``seq_cts_*``)
+   The sequencer sends up to ``Lanes`` finished pieces a cycle to the
+   stealing unit as ``seq_piece_t`` without a ready. A normal piece carries
+   its output after the post-XOR. A ``hold`` piece carries the output of a
+   unit's last full block. A ``tail`` piece carries the tail's bytes as they
+   came from the repacker (a tail goes through the lane as a marker with a
+   zero block and a zero key, so that it reaches the lane output after the
+   held block). A ``recomb`` piece carries the recombined block's output,
+   always alone on lane 0. ``chunk_last`` marks the chunk's last piece that
+   reaches egress.
+
+Recombined block (``cts_seq_recomb_*``)
+   When a tail reaches the stealing unit, it joins the tail's bytes with the
+   last ``16 - b`` bytes of the held block and offers the result with a
+   valid/ready handshake, with a fail bit that is set when the held block or
+   the tail failed. The sequencer keeps the tweak, slot, generation and key
+   size of the tail it issued last. It takes the recombined block only
+   while it holds an egress credit for it, reads the key in the cycle
+   before, checks it like any piece, XORs the tweak in and issues the block
+   alone on lane 0. After issuing a tail the sequencer issues nothing else
+   in its direction until the recombined block has entered the lane, and in
+   the small build it also leaves the cycle after it empty. A recombined
+   block that fails its key check fails the rest of its I/O, as any piece
+   does.
+
+Credits (``eg_seq_credit``, ``cts_seq_credit``)
+   The sequencer issues a piece into a lane only while it holds an egress
+   credit for it, starting with ``EgressDepth``. Egress returns one credit
+   for each piece that leaves its buffer, as a count per cycle, and the
+   stealing unit returns one in the cycle it parks a held block. The tail's
+   credit is used for ``C_m`` and the recombined block takes a fresh one, so
+   a unit with a tail takes three credits and gives three back, and a
+   context waiting for its tail holds none.
+
+Finished pieces (``cts_eg_*``)
+   The stealing unit passes every normal piece to egress in the cycle it
+   arrives, as an ``out_piece_t``, so it adds no cycle. It keeps held blocks
+   and tails. When a ``recomb`` piece arrives it sends it as ``C_{m-1}`` on
+   lane 0 and the tail's first ``b`` bytes of the held block as ``C_m``,
+   with the tail's ``chunk_last``, on lane 1 in the same cycle in the large
+   build and on lane 0 in the next cycle in the small build. Both are
+   failed when the recombined block failed.
 
 Egress chunk header (``ctx_eg_hdr``)
    The planner sends one ``eg_hdr_t`` for every chunk whose egress byte count
@@ -204,6 +261,10 @@ one entry per context in a 1R1W RAM.
      - ``sj_xts_seq``
      - at a ``chunk_first`` group that is not ``idle``
      - by the tweak generator at accept, by the sequencer at ``chunk_last``
+   * - steal (``steal_rec_t``)
+     - ``sj_cts``
+     - when a ``tail`` piece arrives
+     - when a ``hold`` piece arrives
 
 Reads run ahead of the data, so a read can be issued before the writes of
 several earlier chunks of the same context have landed, and those chunks need
@@ -230,10 +291,20 @@ The tweak for lane 0 is T and for lane 1 is T times alpha. The running tweak
 advances by alpha once for each piece issued, so a cycle that issues a single
 piece advances by alpha and an empty cycle not at all.
 
+A unit with a tail changes this in two places. The tail carries the tweak
+that the recombined block will use, and it enters the lane as a marker with
+a zero block, while the sequencer keeps its bytes for the stealing unit. In
+the encrypt direction the held block takes ``T_{m-1}`` and the tail
+``T_m``, as the positions give. In the decrypt direction they swap: the held
+block takes its tweak times alpha (``T_m``) and does not advance the running
+tweak, so the tail, in the same group or in a later chunk, carries
+``T_{m-1}``.
+
 A piece of a failed I/O, of an idle context, or one holding a byte of a
 failed beat enters the lane as zeros with its fail tag set, leaves it as
-zeros, and egress forces zero again on every piece tagged as failed. Every
-short piece is a failed piece until ciphertext stealing is built.
+zeros, and egress forces zero again on every piece tagged as failed. A
+short piece that is not a unit's tail (the end of a failed I/O, an overrun)
+is always a failed piece.
 
 Tweaks
 ------
