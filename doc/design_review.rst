@@ -5,7 +5,9 @@ The plan was reviewed before any RTL by reviewers who had no part in it and
 who worked concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
 second review of the plan added DR12 to DR16, and DR17 and DR18 are faults
-in the plan found while the units were built. Each row gives the failing
+in the plan found while the units were built. The abort cases DR14 and DR15
+no longer apply because abort was dropped from the block, which the
+requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
 covers it. Top-level tests are named ``top-<build>-<test>`` and unit tests
 ``unit-<name>``, as ``make test`` prints them. A row whose test does not
@@ -133,20 +135,19 @@ exist yet says so.
      - Context X is aborted while its first tweak waits for a long jump,
        freed, and posted again. The old result starts the new I/O.
      - data corruption
-     - An aborted context is freed only when its outstanding first-tweak
-       request has returned and been dropped.
-     - not built: abort does not exist yet, the rule is in the
-       specification
+     - none
+     - not applicable: the block has no abort. An I/O the host cannot
+       finish is ended by sending its remaining bytes or by a reset, so a
+       context is never freed with a first tweak outstanding
    * - DR15
      - X is aborted while an accepted chunk of X waits in the header queue
        behind a held chunk. X is freed and posted again, and the old chunk
        is taken as the new I/O's data.
      - data corruption
-     - The abort marker is queued at ingress behind every accepted chunk,
-       chunks ahead of it count as idle-context chunks, and the context is
-       freed when the marker passes egress.
-     - not built: abort does not exist yet, the rule is in the
-       specification
+     - none
+     - not applicable: the block has no abort, so a context is freed only
+       by its own I/O-end beat, which leaves after every chunk of the I/O,
+       or by a reset
    * - DR16
      - A 100-byte write in a namespace of 4096-byte units. The end falls
        inside a block, and the plan left the outcome open.
