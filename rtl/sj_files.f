@@ -28,6 +28,7 @@ rtl/tweak/sj_alpha_pow_table.sv
 rtl/tweak/sj_tweak_jump.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/seq/sj_xts_seq.sv
+rtl/cts/sj_cts.sv
 rtl/egress/sj_egress_buf.sv
 rtl/egress/sj_egress_pack.sv
 rtl/egress/sj_egress.sv

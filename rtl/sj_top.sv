@@ -159,8 +159,15 @@ module sj_top
   logic           [          1:0]                  seq_km_rd;
   logic           [          1:0][      SlotW-1:0] seq_km_slot;
   key_rsp_t       [          1:0]                  km_seq_key;
-  logic           [          1:0][      Lanes-1:0] seq_eg_valid;
-  out_piece_t     [          1:0][      Lanes-1:0] seq_eg_piece;
+  logic           [          1:0][      Lanes-1:0] seq_cts_valid;
+  seq_piece_t     [          1:0][      Lanes-1:0] seq_cts_piece;
+  logic           [          1:0]                  cts_seq_recomb_valid;
+  logic           [          1:0]                  seq_cts_recomb_ready;
+  logic           [          1:0][     BlockW-1:0] cts_seq_recomb_block;
+  logic           [          1:0]                  cts_seq_recomb_fail;
+  logic           [          1:0]                  cts_seq_credit;
+  logic           [          1:0][      Lanes-1:0] cts_eg_valid;
+  out_piece_t     [          1:0][      Lanes-1:0] cts_eg_piece;
   logic           [          1:0][    CreditW-1:0] eg_seq_credit;
   logic                                            twk_reg_err_valid;
   err_rpt_t                                        twk_reg_err;
@@ -298,11 +305,33 @@ module sj_top
         .twk_seq_lane_key256(twk_seq_lane_key256),
         .seq_twk_lane_valid (unused_twk_lane_valid[dir]),
         .seq_twk_lane_block (unused_twk_lane_block[dir]),
-        .seq_eg_valid       (seq_eg_valid[dir]),
-        .seq_eg_piece       (seq_eg_piece[dir]),
-        .eg_seq_credit      (eg_seq_credit[dir]),
-        .seq_reg_err_valid  (seq_reg_err_valid[dir]),
-        .seq_reg_err        (seq_reg_err[dir])
+        .seq_cts_valid       (seq_cts_valid[dir]),
+        .seq_cts_piece       (seq_cts_piece[dir]),
+        .cts_seq_recomb_valid(cts_seq_recomb_valid[dir]),
+        .seq_cts_recomb_ready(seq_cts_recomb_ready[dir]),
+        .cts_seq_recomb_block(cts_seq_recomb_block[dir]),
+        .cts_seq_recomb_fail (cts_seq_recomb_fail[dir]),
+        .cts_seq_credit      (cts_seq_credit[dir]),
+        .eg_seq_credit       (eg_seq_credit[dir]),
+        .seq_reg_err_valid   (seq_reg_err_valid[dir]),
+        .seq_reg_err         (seq_reg_err[dir])
+    );
+
+    sj_cts #(
+        .Lanes (Lanes),
+        .NumCtx(NumCtx)
+    ) u_cts (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .seq_cts_valid       (seq_cts_valid[dir]),
+        .seq_cts_piece       (seq_cts_piece[dir]),
+        .cts_seq_recomb_valid(cts_seq_recomb_valid[dir]),
+        .seq_cts_recomb_ready(seq_cts_recomb_ready[dir]),
+        .cts_seq_recomb_block(cts_seq_recomb_block[dir]),
+        .cts_seq_recomb_fail (cts_seq_recomb_fail[dir]),
+        .cts_seq_credit      (cts_seq_credit[dir]),
+        .cts_eg_valid        (cts_eg_valid[dir]),
+        .cts_eg_piece        (cts_eg_piece[dir])
     );
 
     sj_egress #(
@@ -310,8 +339,8 @@ module sj_top
     ) u_egress (
         .clk              (clk),
         .rst_n            (rst_n),
-        .seq_eg_valid     (seq_eg_valid[dir]),
-        .seq_eg_piece     (seq_eg_piece[dir]),
+        .seq_eg_valid     (cts_eg_valid[dir]),
+        .seq_eg_piece     (cts_eg_piece[dir]),
         .eg_seq_credit    (eg_seq_credit[dir]),
         .ctx_eg_hdr_valid (ctx_eg_hdr_valid[dir]),
         .eg_ctx_hdr_ready (eg_ctx_hdr_ready[dir]),

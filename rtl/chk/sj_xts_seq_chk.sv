@@ -24,6 +24,13 @@ module sj_xts_seq_chk
     input logic                                      rec_wr_ready,
     input logic       [CreditCountW-1:0]             credit_q,
     input logic       [     CreditW-1:0]             eg_seq_credit,
+    input logic                                      cts_seq_credit,
+    input logic                                      recomb_take,
+    input logic                                      recomb_piece_fail,
+    input logic                                      cts_seq_recomb_valid,
+    input logic                                      wait_q,
+    input logic                                      tail_issue,
+    input logic       [       SlotW-1:0]             recomb_slot,
     input logic                                      seq_km_rd,
     input logic       [       SlotW-1:0]             seq_km_slot,
     input logic                                      issue_key_need,
@@ -35,8 +42,8 @@ module sj_xts_seq_chk
     input lane_tag_t  [       Lanes-1:0]             lane_in_tag,
     input logic                                      twk_seq_lane_valid,
     input logic                                      seq_twk_lane_valid,
-    input logic       [       Lanes-1:0]             seq_eg_valid,
-    input out_piece_t [       Lanes-1:0]             seq_eg_piece
+    input logic       [       Lanes-1:0]             seq_cts_valid,
+    input seq_piece_t [       Lanes-1:0]             seq_cts_piece
 );
 
   localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
@@ -69,7 +76,35 @@ module sj_xts_seq_chk
 
   credit_return_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(credit_q) + int'(eg_seq_credit) - (accept ? int'(piece_count) : 0) <= EgressDepth);
+    int'(credit_q) + int'(eg_seq_credit) + int'(cts_seq_credit) - (accept ? int'(piece_count) : 0)
+        - (recomb_take ? 1 : 0) <= EgressDepth);
+
+  recomb_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recomb_take |-> (credit_q != '0) && (!accept || credit_q > CreditCountW'(piece_count)));
+
+  // Stealing: one tail at a time, and its recombined block issues alone
+  recomb_only_after_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) cts_seq_recomb_valid |-> wait_q);
+
+  no_tail_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> !tail_issue);
+
+  nothing_issues_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> issue_valid == '0);
+
+  recomb_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recomb_take |-> (issue_valid == '0) && (!TweakSlot || !twk_seq_lane_valid));
+
+  if (Lanes == 1) begin : g_recomb_gap
+    cycle_after_recomb_free :
+    assert property (@(posedge clk) disable iff (!rst_n) recomb_take |=> issue_valid == '0);
+  end
+
+  recomb_key_read_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recomb_take && !recomb_piece_fail |-> $past(seq_km_rd) && ($past(seq_km_slot) == recomb_slot));
 
   // Record write port
   write_back_taken :
@@ -95,8 +130,13 @@ module sj_xts_seq_chk
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     short_piece_fails :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lane_in_valid[lane] && !lane_in_tag[lane].tweak && (lane_in_tag[lane].bytes != FullBytes)
-          |-> lane_in_tag[lane].fail);
+      lane_in_valid[lane] && !lane_in_tag[lane].tweak && !lane_in_tag[lane].tail
+          && (lane_in_tag[lane].bytes != FullBytes) |-> lane_in_tag[lane].fail);
+
+    tail_marker_is_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_in_valid[lane] && lane_in_tag[lane].tail
+          |-> (lane_in_block[lane] == '0) && (lane_in_key[lane] == '0));
 
     failed_piece_is_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,20 +145,30 @@ module sj_xts_seq_chk
 
     short_output_fails :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] && (seq_eg_piece[lane].bytes != FullBytes) |-> seq_eg_piece[lane].fail);
+      seq_cts_valid[lane] && !seq_cts_piece[lane].tail && (seq_cts_piece[lane].bytes != FullBytes)
+          |-> seq_cts_piece[lane].fail);
 
     failed_output_is_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] && seq_eg_piece[lane].fail |-> seq_eg_piece[lane].data == '0);
+      seq_cts_valid[lane] && seq_cts_piece[lane].fail |-> seq_cts_piece[lane].data == '0);
+
+    held_block_not_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cts_valid[lane] && seq_cts_piece[lane].hold |-> !seq_cts_piece[lane].chunk_last);
 
     if (lane > 0) begin : g_fill
       lanes_fill_from_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
-        seq_eg_valid[lane] |-> seq_eg_valid[lane-1]);
+        seq_cts_valid[lane] |-> seq_cts_valid[lane-1]);
 
+      // Only a held block may follow the chunk's last piece that reaches egress
       chunk_last_on_last_piece :
       assert property (@(posedge clk) disable iff (!rst_n)
-        seq_eg_valid[lane] |-> !seq_eg_piece[lane-1].chunk_last);
+        seq_cts_valid[lane] && !seq_cts_piece[lane].hold |-> !seq_cts_piece[lane-1].chunk_last);
+
+      recomb_on_lane_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        seq_cts_valid[0] && seq_cts_piece[0].recomb |-> !seq_cts_valid[lane]);
     end
   end
 
@@ -150,5 +200,6 @@ bind sj_xts_seq sj_xts_seq_chk #(
 ) u_xts_seq_chk (
     .issue_key_need(s2_q.key_need),
     .issue_slot    (s2_q.slot),
+    .recomb_slot   (side_rec_q.slot),
     .*
 );

@@ -3,7 +3,10 @@
 // for a chunk's first group. Stage 1 settles the unit state (record, queue
 // entry, scope check), reads the key and XORs the tweak in, and stage 2 checks
 // the key response and issues into the lanes. The tweak rides a delay line
-// beside each lane and is XORed again at the lane output.
+// beside each lane and is XORed again at the lane output. A unit's tail goes
+// through the lane as an empty marker while we keep its bytes, and the
+// recombined block that the stealing unit sends back is issued alone on lane 0
+// before anything else of the direction.
 module sj_xts_seq
   import sj_pkg::*;
 #(
@@ -52,9 +55,14 @@ module sj_xts_seq
     output logic              seq_twk_lane_valid,
     output logic [BlockW-1:0] seq_twk_lane_block,
 
-    // Finished pieces and returned credits
-    output logic       [  Lanes-1:0] seq_eg_valid,
-    output out_piece_t [  Lanes-1:0] seq_eg_piece,
+    // Finished pieces, recombined blocks and returned credits
+    output logic       [  Lanes-1:0] seq_cts_valid,
+    output seq_piece_t [  Lanes-1:0] seq_cts_piece,
+    input  logic                     cts_seq_recomb_valid,
+    output logic                     seq_cts_recomb_ready,
+    input  logic       [ BlockW-1:0] cts_seq_recomb_block,
+    input  logic                     cts_seq_recomb_fail,
+    input  logic                     cts_seq_credit,
     input  logic       [CreditW-1:0] eg_seq_credit,
 
     // Unit failures
@@ -90,6 +98,8 @@ module sj_xts_seq
     logic [PieceBytesW-1:0] bytes;
     logic                   fail;
     logic                   chunk_last;
+    logic                   hold;
+    logic                   tail;
   } lane_issue_t;
 
   typedef struct packed {
@@ -99,6 +109,7 @@ module sj_xts_seq
     logic [Lanes-1:0]        lane_valid;
     lane_issue_t [Lanes-1:0] lane;
     logic                    key_need;
+    logic                    has_tail;
     logic [SlotW-1:0]        slot;
     logic [GenW-1:0]         gen;
     logic                    key256;
@@ -167,7 +178,31 @@ module sj_xts_seq
   logic [Lanes-1:0][BlockW-1:0] lane_out_tweak;
 
   logic [Lanes-1:0] eg_valid_q;
-  out_piece_t [Lanes-1:0] eg_piece_q;
+  seq_piece_t [Lanes-1:0] eg_piece_q;
+
+  // Stealing state
+  logic [CtxW-1:0] unit_ctx_q;
+  logic [Lanes-1:0] s1_hold;
+  logic s1_any_hold;
+  logic [Lanes-1:0][BlockW-1:0] piece_tweak;
+  logic tail_issue;
+  logic wait_q;
+  logic gap_q;
+  logic recomb_fail_q;
+  logic recomb_rd;
+  logic recomb_rd_q;
+  logic recomb_take;
+  logic recomb_key_ok;
+  logic recomb_key_fail;
+  logic recomb_piece_fail;
+  logic [BlockW-1:0] recomb_pre_q;
+  logic [CtxW-1:0] side_ctx_q;
+  tweak_rec_t side_rec_q;
+  logic [BlockW-1:0] side_tail_q;
+  tweak_rec_t side_fail_rec;
+  logic s2_poison;
+  logic [Lanes-1:0] line_in_valid;
+  logic [Lanes-1:0][BlockW-1:0] line_in_tweak;
   logic err_valid_q;
   err_rpt_t err_q;
   logic s2_report;
@@ -184,8 +219,11 @@ module sj_xts_seq
 
   // Stage 0: credits, tweak queue and the tweak slot decide the handshake.
   // A tweak request takes the lanes from a group waiting in stage 2, so the
-  // whole pipeline holds for that cycle.
-  assign advance = !(TweakSlot && twk_seq_lane_valid && s2_valid_q);
+  // whole pipeline holds for that cycle. So does a tail waiting for its
+  // recombined block, and the cycle after a recombined block that failed its
+  // key check, in which we write the failure into the tweak record.
+  assign advance = !(TweakSlot && twk_seq_lane_valid && s2_valid_q)
+      && !((wait_q || gap_q) && s2_valid_q) && !recomb_fail_q;
 
   always_comb begin
     piece_count = '0;
@@ -194,7 +232,8 @@ module sj_xts_seq
     end
   end
 
-  assign credit_ok = credit_q >= CreditCountW'(piece_count);
+  // While a tail waits we keep one credit back for its recombined block
+  assign credit_ok = credit_q >= CreditCountW'(piece_count) + CreditCountW'(wait_q);
   assign tweak_ok = !ing_seq_group.tq_pop || twk_seq_tq_valid;
   assign seq_ing_ready = live_q && advance && credit_ok && tweak_ok;
   assign accept = ing_seq_valid && seq_ing_ready;
@@ -207,9 +246,10 @@ module sj_xts_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CreditCountW'(EgressDepth);
-    end else if (accept || (eg_seq_credit != '0)) begin
+    end else if (accept || recomb_take || cts_seq_credit || (eg_seq_credit != '0)) begin
       credit_q <= credit_q - (accept ? CreditCountW'(piece_count) : '0)
-          + CreditCountW'(eg_seq_credit);
+          - CreditCountW'(recomb_take) + CreditCountW'(eg_seq_credit)
+          + CreditCountW'(cts_seq_credit);
     end
   end
 
@@ -238,11 +278,17 @@ module sj_xts_seq
     end
   end
 
-  // Tweak record. Our chunk-end writes go ahead of the generator's initial
-  // writes, one write a cycle, so the buffer never refuses ours.
+  // Tweak record. Our chunk-end writes and recombined-block failures go ahead
+  // of the generator's initial writes, one write a cycle, so the buffer never
+  // refuses ours.
   assign write_back_now = advance && s2_valid_q && s2_q.write_back;
-  assign seq_twk_init_ready = live_q && rec_wr_ready && !write_back_now;
+  assign seq_twk_init_ready = live_q && rec_wr_ready && !write_back_now && !recomb_fail_q;
   assign rec_rd_data = tweak_rec_t'(rec_rd_bits);
+
+  always_comb begin
+    side_fail_rec = side_rec_q;
+    side_fail_rec.failed = 1'b1;
+  end
 
   sj_rec_wbuf #(
       .Width  (RecW),
@@ -251,10 +297,10 @@ module sj_xts_seq
   ) u_tweak_rec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   (write_back_now || (live_q && twk_seq_init_valid)),
+      .wr_valid   (write_back_now || recomb_fail_q || (live_q && twk_seq_init_valid)),
       .wr_ready   (rec_wr_ready),
-      .wr_ctx     (write_back_now ? s2_q.ctx : twk_seq_init_ctx),
-      .wr_data    (write_back_now ? rec_out : twk_seq_init_rec),
+      .wr_ctx     (write_back_now ? s2_q.ctx : (recomb_fail_q ? side_ctx_q : twk_seq_init_ctx)),
+      .wr_data    (write_back_now ? rec_out : (recomb_fail_q ? side_fail_rec : twk_seq_init_rec)),
       .rd_en      (accept && ing_seq_group.chunk_first && !ing_seq_group.idle),
       .rd_ctx     (ing_seq_group.ctx),
       .rd_data    (rec_rd_bits),
@@ -304,9 +350,11 @@ module sj_xts_seq
   assign scope_fail = s1_q.group.unit_begin && !scope_ok;
   assign unit_fail = pre_fail || entry_fail || scope_fail;
 
+  // A unit's tail is the only short piece that may pass
   always_comb begin
     logic running;
     logic running_raw;
+    logic short;
     running = unit_fail || s1_q.group.idle;
     running_raw = pre_fail_raw || entry_fail || scope_fail || s1_q.group.idle;
     sticky_fail = unit_fail;
@@ -316,17 +364,19 @@ module sj_xts_seq
         running_raw = 1'b1;
         sticky_fail = 1'b1;
       end
-      lane_fail[lane] = running || (s1_q.piece[lane].bytes != FullBytes);
-      lane_fail_raw[lane] = running_raw || (s1_q.piece[lane].bytes != FullBytes);
+      short = (s1_q.piece[lane].bytes != FullBytes) && !s1_q.piece[lane].tail;
+      lane_fail[lane] = running || short;
+      lane_fail_raw[lane] = running_raw || short;
     end
   end
 
   // The key read ignores a key failure forwarded from stage 2, which keeps the
-  // key response out of the read strobe's path
+  // key response out of the read strobe's path. A tail needs no key.
   always_comb begin
     key_read_raw = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      key_read_raw = key_read_raw || (s1_q.lane_valid[lane] && !lane_fail_raw[lane]);
+      key_read_raw = key_read_raw || (s1_q.lane_valid[lane] && !lane_fail_raw[lane]
+          && !s1_q.piece[lane].tail);
     end
   end
 
@@ -336,11 +386,30 @@ module sj_xts_seq
     assign lane_tweak[lane] = xts_double(lane_tweak[lane-1]);
   end
 
+  // In the decrypt direction a held block takes the tweak one past its own
+  // and does not advance the running tweak, so a tail beside it takes its
+  // position's tweak.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s1_hold[lane] = Decrypt && s1_q.lane_valid[lane] && s1_q.piece[lane].hold;
+    end
+    s1_any_hold = |s1_hold;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      piece_tweak[lane] = lane_tweak[lane];
+      if (s1_hold[lane]) begin
+        piece_tweak[lane] = lane_tweak[lane+1];
+      end else if ((lane > 0) && s1_hold[(lane+Lanes-1)%Lanes]) begin
+        piece_tweak[lane] = lane_tweak[(lane+Lanes-1)%Lanes];
+      end
+    end
+  end
+
   always_comb begin
     s1_count = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       s1_count = s1_count + CreditW'(s1_q.lane_valid[lane]);
     end
+    s1_count = s1_count - CreditW'(s1_any_hold);
     next_tweak = lane_tweak[0];
     for (int lane = 1; lane <= Lanes; lane++) begin
       if (s1_count == CreditW'(lane)) begin
@@ -356,14 +425,21 @@ module sj_xts_seq
     s2_d.write_back = s1_q.group.chunk_last && !s1_q.group.idle;
     s2_d.lane_valid = s1_q.lane_valid;
     s2_d.key_need = 1'b0;
+    s2_d.has_tail = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      s2_d.lane[lane].block = lane_fail[lane] ? '0 : (s1_q.piece[lane].data ^ lane_tweak[lane]);
-      s2_d.lane[lane].tweak = lane_tweak[lane];
+      s2_d.lane[lane].block = s1_q.piece[lane].data ^ (s1_q.piece[lane].tail ? '0 : piece_tweak[lane]);
+      if (lane_fail[lane]) begin
+        s2_d.lane[lane].block = '0;
+      end
+      s2_d.lane[lane].tweak = piece_tweak[lane];
       s2_d.lane[lane].bytes = s1_q.piece[lane].bytes;
       s2_d.lane[lane].fail = lane_fail[lane];
-      s2_d.lane[lane].chunk_last = s1_q.group.chunk_last && s1_q.lane_valid[lane]
-          && ((lane == Lanes - 1) || !s1_q.lane_valid[(lane+1)%Lanes]);
-      s2_d.key_need = s2_d.key_need || (s1_q.lane_valid[lane] && !lane_fail[lane]);
+      s2_d.lane[lane].chunk_last = s1_q.lane_valid[lane] && s1_q.piece[lane].out_last;
+      s2_d.lane[lane].hold = s1_q.piece[lane].hold;
+      s2_d.lane[lane].tail = s1_q.piece[lane].tail;
+      s2_d.key_need = s2_d.key_need || (s1_q.lane_valid[lane] && !lane_fail[lane]
+          && !s1_q.piece[lane].tail);
+      s2_d.has_tail = s2_d.has_tail || (s1_q.lane_valid[lane] && s1_q.piece[lane].tail);
     end
     s2_d.slot = unit_rec.slot;
     s2_d.gen = unit_rec.gen;
@@ -376,11 +452,13 @@ module sj_xts_seq
   end
 
   // Running unit state. A key failure in stage 2 reaches the state here when
-  // no later group of the same I/O has passed stage 1 yet.
+  // no later group of the same I/O has passed stage 1 yet, and so does a
+  // failed recombined block when the state is still its I/O's.
   always_ff @(posedge clk) begin
     if (advance && s1_valid_q && !s1_q.group.idle) begin
       unit_q <= s2_d.rec;
-    end else if (s2_key_fail) begin
+      unit_ctx_q <= s1_q.group.ctx;
+    end else if (s2_key_fail || (recomb_fail_q && (unit_ctx_q == side_ctx_q))) begin
       unit_q.failed <= 1'b1;
     end
   end
@@ -394,34 +472,119 @@ module sj_xts_seq
     end
   end
 
+  // A group of the same I/O that reached stage 2 before its recombined block
+  // failed is failed where it waits
+  assign s2_poison = recomb_fail_q && s2_valid_q && !s2_q.idle && (s2_q.ctx == side_ctx_q);
+
   always_ff @(posedge clk) begin
     if (advance && s1_valid_q) begin
       s2_q <= s2_d;
+    end else if (s2_poison) begin
+      s2_q.key_need <= 1'b0;
+      s2_q.report <= 1'b0;
+      s2_q.rec.failed <= 1'b1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        s2_q.lane[lane].fail <= 1'b1;
+        s2_q.lane[lane].block <= '0;
+      end
     end
   end
 
-  // Key read for the group that issues next cycle
-  assign seq_km_rd = advance ? (s1_valid_q && !s1_q.group.idle && key_read_raw)
-      : (s2_valid_q && s2_q.key_need);
-  assign seq_km_slot = advance ? unit_rec.slot : s2_q.slot;
+  // Key read for the group that issues next cycle, or for a recombined block
+  assign seq_km_rd = recomb_rd || (advance ? (s1_valid_q && !s1_q.group.idle && key_read_raw)
+      : (s2_valid_q && s2_q.key_need));
+  assign seq_km_slot = recomb_rd ? side_rec_q.slot : (advance ? unit_rec.slot : s2_q.slot);
 
-  // Issue, with the tweak slot ahead of data on lane 0
+  // Tail side register. Only one tail is out at a time, so one register
+  // keeps its bytes for the lane exit and its unit's key for the recombined
+  // block.
+  assign tail_issue = advance && s2_valid_q && s2_q.has_tail;
+
+  always_ff @(posedge clk) begin
+    if (tail_issue) begin
+      side_ctx_q <= s2_q.ctx;
+      side_rec_q <= s2_q.rec;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (s2_q.lane_valid[lane] && s2_q.lane[lane].tail) begin
+          side_rec_q.tweak <= s2_q.lane[lane].tweak;
+          side_tail_q <= (s2_q.lane[lane].fail || s2_key_fail) ? '0 : s2_q.lane[lane].block;
+        end
+      end
+    end
+  end
+
+  // Recombined block. We read its key in the cycle before we take it, and a
+  // tweak request on lane 0 or a missing credit puts the take off by a cycle.
+  assign recomb_take = wait_q && cts_seq_recomb_valid && recomb_rd_q && (credit_q != '0)
+      && !(TweakSlot && twk_seq_lane_valid);
+  assign recomb_rd = wait_q && cts_seq_recomb_valid && !recomb_take;
+  assign seq_cts_recomb_ready = recomb_take;
+  assign recomb_key_ok = km_seq_key.valid && !km_seq_key.closing
+      && (km_seq_key.gen == side_rec_q.gen) && (km_seq_key.key256 == side_rec_q.key256);
+  assign recomb_key_fail = recomb_take && !cts_seq_recomb_fail && !recomb_key_ok;
+  assign recomb_piece_fail = cts_seq_recomb_fail || !recomb_key_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+      gap_q <= 1'b0;
+      recomb_rd_q <= 1'b0;
+      recomb_fail_q <= 1'b0;
+    end else begin
+      if (tail_issue) begin
+        wait_q <= 1'b1;
+      end else if (recomb_take) begin
+        wait_q <= 1'b0;
+      end
+      gap_q <= (Lanes == 1) && recomb_take;
+      recomb_rd_q <= recomb_rd;
+      recomb_fail_q <= recomb_key_fail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recomb_rd) begin
+      recomb_pre_q <= cts_seq_recomb_block ^ side_rec_q.tweak;
+    end
+  end
+
+  // Issue, with the tweak slot ahead of data on lane 0. A tail enters as an
+  // empty marker with a zero key.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic piece_fail;
+    logic marker;
 
     assign issue_valid[lane] = advance && s2_valid_q && s2_q.lane_valid[lane];
     assign piece_fail = s2_q.lane[lane].fail || s2_key_fail;
+    assign marker = piece_fail || s2_q.lane[lane].tail;
+    assign line_in_valid[lane] = issue_valid[lane] || ((lane == 0) && recomb_take);
+    assign line_in_tweak[lane] = ((lane == 0) && recomb_take) ? side_rec_q.tweak
+        : s2_q.lane[lane].tweak;
 
     always_comb begin
       lane_in_valid[lane] = issue_valid[lane];
-      lane_in_block[lane] = piece_fail ? '0 : s2_q.lane[lane].block;
-      lane_in_key[lane] = piece_fail ? '0 : km_seq_key.key;
+      lane_in_block[lane] = marker ? '0 : s2_q.lane[lane].block;
+      lane_in_key[lane] = marker ? '0 : km_seq_key.key;
       lane_in_key256[lane] = s2_q.key256;
       lane_in_tag[lane].ctx = s2_q.ctx;
       lane_in_tag[lane].bytes = s2_q.lane[lane].bytes;
       lane_in_tag[lane].fail = piece_fail;
       lane_in_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
+      lane_in_tag[lane].hold = s2_q.lane[lane].hold;
+      lane_in_tag[lane].tail = s2_q.lane[lane].tail;
+      lane_in_tag[lane].recomb = 1'b0;
       lane_in_tag[lane].tweak = 1'b0;
+      if ((lane == 0) && recomb_take) begin
+        lane_in_valid[lane] = 1'b1;
+        lane_in_block[lane] = recomb_piece_fail ? '0 : recomb_pre_q;
+        lane_in_key[lane] = recomb_piece_fail ? '0 : km_seq_key.key;
+        lane_in_key256[lane] = side_rec_q.key256;
+        lane_in_tag[lane] = '0;
+        lane_in_tag[lane].ctx = side_ctx_q;
+        lane_in_tag[lane].bytes = FullBytes;
+        lane_in_tag[lane].fail = recomb_piece_fail;
+        lane_in_tag[lane].recomb = 1'b1;
+      end
       if (TweakSlot && (lane == 0) && twk_seq_lane_valid) begin
         lane_in_valid[lane] = 1'b1;
         lane_in_block[lane] = twk_seq_lane_block;
@@ -472,13 +635,13 @@ module sj_xts_seq
       if (!rst_n) begin
         line_valid_q <= '0;
       end else begin
-        line_valid_q <= {line_valid_q[LaneLatency-2:0], issue_valid[lane]};
+        line_valid_q <= {line_valid_q[LaneLatency-2:0], line_in_valid[lane]};
       end
     end
 
     always_ff @(posedge clk) begin
-      if (issue_valid[lane]) begin
-        line_tweak_q[0] <= s2_q.lane[lane].tweak;
+      if (line_in_valid[lane]) begin
+        line_tweak_q[0] <= line_in_tweak[lane];
       end
       for (int stage = 1; stage < LaneLatency; stage++) begin
         if (line_valid_q[stage-1]) begin
@@ -489,7 +652,7 @@ module sj_xts_seq
 
     assign lane_out_tweak[lane] = line_tweak_q[LaneLatency-1];
 
-    // Post-XOR
+    // Post-XOR. A tail marker picks its bytes up from the side register.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         eg_valid_q[lane] <= 1'b0;
@@ -501,17 +664,21 @@ module sj_xts_seq
     always_ff @(posedge clk) begin
       if (lane_out_valid[lane] && !lane_out_tag[lane].tweak) begin
         eg_piece_q[lane].data <= lane_out_tag[lane].fail ? '0
-            : (lane_out_block[lane] ^ lane_out_tweak[lane]);
+            : (lane_out_tag[lane].tail ? side_tail_q
+            : (lane_out_block[lane] ^ lane_out_tweak[lane]));
         eg_piece_q[lane].bytes <= lane_out_tag[lane].bytes;
         eg_piece_q[lane].ctx <= lane_out_tag[lane].ctx;
         eg_piece_q[lane].fail <= lane_out_tag[lane].fail;
         eg_piece_q[lane].chunk_last <= lane_out_tag[lane].chunk_last;
+        eg_piece_q[lane].hold <= lane_out_tag[lane].hold;
+        eg_piece_q[lane].tail <= lane_out_tag[lane].tail;
+        eg_piece_q[lane].recomb <= lane_out_tag[lane].recomb;
       end
     end
   end
 
-  assign seq_eg_valid = eg_valid_q;
-  assign seq_eg_piece = eg_piece_q;
+  assign seq_cts_valid = eg_valid_q;
+  assign seq_cts_piece = eg_piece_q;
 
   // Raw tweak encryptions go back to the generator
   if (TweakSlot) begin : g_tweak_slot
@@ -525,10 +692,11 @@ module sj_xts_seq
                                  twk_seq_lane_key256};
   end
 
-  // One report for the first failure of an I/O that we find ourselves
-  assign s2_report   = advance && s2_valid_q && (s2_q.report || s2_key_fail);
-  assign s2_err.ctx  = s2_q.ctx;
-  assign s2_err.code = s2_q.report ? s2_q.code : ErrSlot;
+  // One report for the first failure of an I/O that we find ourselves. A
+  // recombined block is taken only in a cycle without issue.
+  assign s2_report   = (advance && s2_valid_q && (s2_q.report || s2_key_fail)) || recomb_key_fail;
+  assign s2_err.ctx  = recomb_key_fail ? side_ctx_q : s2_q.ctx;
+  assign s2_err.code = (s2_q.report && !recomb_key_fail) ? s2_q.code : ErrSlot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
