@@ -117,10 +117,14 @@ Plan segment (``ctx_ing_seg``)
    to the carry record at ``chunk_last``. ``open_bytes`` is nonzero only on a
    ``chunk_first`` segment and always comes from the plan record, never from
    the carry record. Every segment emits at least one piece, except a chunk
-   whose single segment only adds to the carry. The ``seg_bytes`` of a chunk's
+   whose single segment only adds to the carry and such a carry-only last
+   segment. The ``seg_bytes`` of a chunk's
    segments add up to its ``bytes``. Bytes of the next unit that do not
    complete a block before the chunk ends are folded into the previous
-   segment, because a unit starts in the chunk that emits its first piece.
+   segment, because a unit starts in the chunk that emits its first piece. A
+   segment that ends with a tail cannot take them, because they do not follow
+   the tail on the 16-byte grid, so they form a carry-only last segment of
+   their own.
 
 Stealing flags of a segment
    ``hold`` marks a segment whose last full piece is the held block of a
@@ -132,14 +136,20 @@ Stealing flags of a segment
    ends with a held block. When the chunk's last segment is nothing but a
    held block (units of 17 to 31 bytes), ``out_last`` goes on the segment
    before it, and a chunk whose egress byte count is zero has no
-   ``out_last``. A failed descriptor's I/O and an idle chunk never set
-   ``hold`` or ``tail``.
+   ``out_last``. ``last_piece`` marks the segment with the chunk's last
+   piece. It equals ``chunk_last`` except before a carry-only last segment,
+   whose pieces would otherwise never carry the group's ``chunk_last``. A
+   failed descriptor's I/O and an idle chunk never set ``hold`` or ``tail``.
+   An I/O that fails later (framing or unit wrap) keeps cutting its units
+   with both flags, all pieces failed, so a held block still meets its
+   tail.
 
 Piece group (``ing_seq_*``)
    The repacker sends up to ``Lanes`` pieces a cycle, all from one segment, as
    ``group_t`` flags plus a ``piece_t`` and a valid bit per lane. Lanes fill
    from lane 0. ``chunk_first`` marks the group with the chunk's first piece,
-   ``chunk_last`` the group with its last piece. ``unit_begin`` and
+   ``chunk_last`` the group with its last piece (the final group of the
+   ``last_piece`` segment). ``unit_begin`` and
    ``tq_pop`` apply to the lane 0 piece of a segment's first group.
    ``piece_t.fail`` is set on a piece that holds any byte of a beat that
    failed a framing check. ``group_t.fail`` and ``idle`` copy the segment.
@@ -340,19 +350,28 @@ over the front of the first group. A partial last piece leaves as a short
 piece on ``flush`` and otherwise goes back into the carry record at
 ``chunk_last``, with the failed flag of its bytes in bit 127 (a carry holds
 at most 15 bytes, so that bit is free). A segment accepted in cycle ``s``
-gives its first group in cycle ``s+2``.
+gives its first group in cycle ``s+2``. The repacker puts ``hold`` on a
+segment's last full piece, ``tail`` on its short piece and ``out_last`` on
+the tail, or else on the last piece that is not held, which can sit one
+group before the held block.
 
 Context table and planners
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Descriptor intake (``sj_ctx_intake``) copies a waiting descriptor, reads its
-namespace entry and runs the checks over three cycles, with the 64-bit range
-compares split into 32-bit halves. The handshake then refuses the
-descriptor, or accepts it in the same cycle as its first-tweak request and
-sets the context's busy and setup-pending bits. A free from egress in the
-same cycle counts, so the descriptor is accepted. The new plan record waits
-in a one-entry register until a cycle without a planner write-back, then
-enters its direction's record buffer.
+Descriptor intake (``sj_ctx_intake``) copies a waiting descriptor into a
+register, reads its namespace entry and runs the checks over three cycles,
+with the 64-bit range compares split into 32-bit halves. For a unit size
+that is not a multiple of 16 it works out ``(16 * j + bytes - 1) mod u``
+with a restoring remainder, one 26-bit compare-subtract a cycle over the 33
+dividend bits, plus one cycle for the end compares, so such a descriptor
+takes 34 cycles more. ``desc_ready`` is a flop that rises once the checks
+are done and both the first-tweak request register and the plan record
+register are empty, so no descriptor output depends on a port input. The
+handshake then refuses the descriptor, or accepts it into those registers
+and sets the context's busy and setup-pending bits. A free from egress in
+the same cycle counts, so the descriptor is accepted. The new plan record
+waits until a cycle without a planner write-back, then enters its
+direction's record buffer.
 
 Each planner (``sj_planner``) has three stages. The read stage takes the
 header from the port, starts the record read and classifies the chunk,
@@ -363,7 +382,19 @@ segment, and writes the advanced record back with the chunk's last segment.
 The write-back is forwarded into the read and hold stages and into the next
 load whenever the context matches, so back-to-back chunks of one context
 cost no cycle. A chunk's first segment waits until its egress header has
-left. A chunk for a busy context whose I/O has already ended is treated as
+left.
+
+An I/O whose unit size is not a multiple of 16 is marked ``steal`` in its
+plan record. Its chunks get one segment per unit touched, with ``flush`` and
+``tail`` at every unit end and ``hold`` where the unit's last full block
+completes, and never fold. Its egress count depends on where the chunk ends
+in its last unit, so before the first segment the cut stage spends two
+cycles, or three plus one for every set bit of the quotient when the chunk
+runs past its first unit, reducing the bytes past the first unit's end modulo the unit
+size by greedy shift-subtract (at most eight steps, because a unit has at
+least 17 bytes). Chunks of whole-block units skip this. An overrun that
+finds a held block is cut as the tail followed by the rest of the chunk,
+both failed. A chunk for a busy context whose I/O has already ended is treated as
 an idle chunk, which keeps a second free from happening. A header held for
 setup-pending blocks its direction's header port, so a mid-unit start whose
 first chunk follows the descriptor at once can hold that direction for the

@@ -205,7 +205,7 @@ Let ``open`` be the number of bytes held for the context before the chunk
      - Egress bytes
      - ``io_end``
    * - inside an I/O, not its last
-     - ``floor((open + c) / 16) * 16``
+     - ``open + c - rest``
      - 0
    * - the last chunk of an I/O (``c`` equals the bytes left)
      - ``open + c``
@@ -220,6 +220,12 @@ Let ``open`` be the number of bytes held for the context before the chunk
    * - chunk with a byte count of 0 or above 4096
      - beat width in bytes (the chunk is one beat)
      - 0
+
+Here ``rest`` is the number of bytes of an incomplete block or tail at the
+chunk's end. When the unit size is a multiple of 16 it is simply
+``(open + c) mod 16``. A unit's tail ends its unit and the next unit's blocks
+start right after it, so for other unit sizes ``rest`` is counted from the
+start of the unit the chunk ends in.
 
 For example, a 4096-byte write with 4096-byte units sent as chunks of 100,
 3000 and 996 bytes produces egress chunks of 96, 2992 and 1008 bytes, with 4
@@ -239,7 +245,10 @@ The second holds the tail, so it emits ``C_31`` and the 8 bytes of ``C_32``
 with ``io_end``. Sent as chunks of 500 and 20 bytes instead, the same write
 produces egress chunks of 496 and 24 bytes too, because the first chunk
 completes only ``P_0`` to ``P_30`` and leaves 4 bytes open. A chunk of 16
-bytes that completes nothing but a held block emits no beat.
+bytes that completes nothing but a held block emits no beat. A write of two
+such units sent as chunks of 512 and 528 bytes produces egress chunks of 496
+and 544 bytes. The second chunk completes the first unit's tail (24 bytes
+with ``C_31``) and all 33 pieces of the second unit.
 
 Egress backpressure never drops or repeats a beat. ``tdata`` and ``tuser``
 hold while ``tvalid`` is high and ``tready`` low.
@@ -323,8 +332,8 @@ or at the end of a unit, tail included, and it may start at a unit's held
 block and run through its tail. For a unit size that is a multiple of 16
 the checks come down to ``j < u / 16`` and a byte length that is a multiple
 of 16. For other unit sizes intake works out ``e`` with a short iterative
-remainder, so a descriptor of such a namespace takes up to 40 cycles longer
-to be accepted.
+remainder, so a descriptor of such a namespace takes 34 cycles longer to be
+accepted.
 
 Key scopes and units
 --------------------
@@ -518,10 +527,13 @@ is low. Reset ends every I/O, empties every slot, disables every namespace
 ports and APB accept transfers, and the descriptor port takes in a
 descriptor presented there. Descriptor intake checks a descriptor before it
 completes the handshake, so ``desc_ready`` rises four cycles after
-``desc_valid`` at the earliest, after reset as at any other time. The key manager clears
-every slot row after reset, which takes ``NumSlots`` cycles and a few more,
-and shows ``STATUS.km_ready`` when done. A slot command before that is
-answered with ``PSLVERR``. A chunk or descriptor in the middle of a transfer
+``desc_valid`` at the earliest (38 cycles when the namespace's unit size is
+not a multiple of 16), after reset as at any other time. ``desc_ready``
+comes from a flop and never depends on ``desc_valid`` in the same cycle, so
+the host must hold ``desc_valid`` and the descriptor until the handshake.
+The key manager clears every slot row after reset, which takes
+``NumSlots`` cycles and a few more, and shows ``STATUS.km_ready`` when done.
+A slot command before that is answered with ``PSLVERR``. A chunk or descriptor in the middle of a transfer
 when reset is asserted is lost, and the host must send it again.
 
 Registers

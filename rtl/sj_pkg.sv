@@ -141,7 +141,9 @@ package sj_pkg;
   // is written to the carry record at chunk_last. With hold the last full
   // piece is the held block of a unit with a tail, with tail the short piece
   // is that unit's tail, and with out_last the segment holds the last piece
-  // of the chunk that reaches egress.
+  // of the chunk that reaches egress. last_piece marks the segment with the
+  // chunk's last piece, which is chunk_last unless a carry-only segment
+  // follows a tail.
   typedef struct packed {
     logic [CtxW-1:0]        ctx;
     logic                   chunk_first;
@@ -152,6 +154,7 @@ package sj_pkg;
     logic                   hold;
     logic                   tail;
     logic                   out_last;
+    logic                   last_piece;
     logic                   unit_begin;
     logic                   tq_pop;
     logic [UnitW-1:0]       unit;
@@ -316,6 +319,7 @@ package sj_pkg;
     logic [UnitBytesW-1:0] unit_left;
     logic                  unit_begun;
     logic                  io_first;
+    logic                  steal;
   } plan_rec_t;
 
   typedef struct packed {

@@ -27,6 +27,7 @@ module sj_ctx_chk
   logic [NumCtx-1:0] busy_prev_q;
   logic [NumCtx-1:0] freed_prev_q;
   logic [NumCtx-1:0] accepted_prev_q;
+  desc_t desc_taken_q;
 
   assign desc_fire  = desc_valid && desc_ready;
   assign first_fire = ctx_twk_req_valid[2] && twk_ctx_req_ready[2];
@@ -40,9 +41,15 @@ module sj_ctx_chk
           freed[ctx] = 1'b1;
         end
       end
-      if (first_fire && 32'(ctx_twk_req[2].ctx) == ctx) begin
+      if (desc_fire && 32'(desc.ctx) == ctx) begin
         accepted[ctx] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_fire) begin
+      desc_taken_q <= desc;
     end
   end
 
@@ -70,9 +77,9 @@ module sj_ctx_chk
 
   first_req_is_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_twk_req_valid[2] |-> ctx_twk_req[2].first && ctx_twk_req[2].ctx == desc.ctx &&
-      ctx_twk_req[2].dir == desc.dir && ctx_twk_req[2].unit == desc.unit &&
-      ctx_twk_req[2].block == desc.block);
+    ctx_twk_req_valid[2] |-> ctx_twk_req[2].first && ctx_twk_req[2].ctx == desc_taken_q.ctx &&
+      ctx_twk_req[2].dir == desc_taken_q.dir && ctx_twk_req[2].unit == desc_taken_q.unit &&
+      ctx_twk_req[2].block == desc_taken_q.block);
 
   // A healthy I/O is planned from its starting block, with the rest of the
   // first unit left and that unit's tweak taken from the tweak record
@@ -85,14 +92,21 @@ module sj_ctx_chk
       intake_plan_wr_rec.io_first && !intake_plan_wr_rec.unit_begun &&
       intake_plan_wr_rec.open_bytes == '0);
 
-  // Every descriptor handshake either sends its first tweak request or is refused
-  first_req_with_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) first_fire |-> desc_fire);
+  // Every descriptor handshake is either refused or raises its first tweak
+  // request in the next cycle, and desc_ready waits for the request to leave
+  first_req_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(ctx_twk_req_valid[2]) |-> $past(desc_fire));
 
   refused_or_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_fire |=> ctx_reg_refuse_valid == !$past(
-      first_fire
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_fire |=> ctx_reg_refuse_valid != ctx_twk_req_valid[2]);
+
+  one_request_per_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) first_fire |=> !ctx_twk_req_valid[2]);
+
+  ready_waits_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ready |-> !ctx_twk_req_valid[2]);
 
   busy_clears_only_on_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -105,6 +105,15 @@ module sj_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_ctx_hdr_valid && ing_ctx_hdr.bad |-> ing_ctx_hdr.bytes == ChunkBytesW'(BeatBytes));
 
+  tail_segment_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && ctx_ing_seg.tail |-> ctx_ing_seg.flush && !ctx_ing_seg.idle);
+
+  carry_only_segment_after_its_pieces :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && !ctx_ing_seg.last_piece |->
+      ctx_ing_seg.chunk_last && !ctx_ing_seg.flush && !ctx_ing_seg.out_last);
+
   error_is_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_reg_err_valid |-> ing_reg_err.code == ErrFraming);

@@ -148,6 +148,49 @@ module sj_planner_chk
   eg_bytes_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_eg_hdr_valid |-> ctx_eg_hdr.bytes != '0);
 
+  // Stealing flags
+  logic out_seen_q;
+  logic [(1 << CtxW)-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seen_q <= 1'b0;
+      held_q     <= '0;
+    end else if (seg_fire) begin
+      out_seen_q <= !ctx_ing_seg.chunk_last && (out_seen_q || ctx_ing_seg.out_last);
+      if (ctx_ing_seg.tail) begin
+        held_q[ctx_ing_seg.ctx] <= 1'b0;
+      end else if (ctx_ing_seg.hold) begin
+        held_q[ctx_ing_seg.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  out_last_once_per_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && ctx_ing_seg.out_last |-> !out_seen_q);
+
+  tail_is_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && ctx_ing_seg.tail |-> ctx_ing_seg.flush);
+
+  stealing_not_on_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && ctx_ing_seg.idle |-> !ctx_ing_seg.hold && !ctx_ing_seg.tail);
+
+  last_piece_at_chunk_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && ctx_ing_seg.chunk_last && !ctx_ing_seg.last_piece |->
+      !ctx_ing_seg.flush && !ctx_ing_seg.unit_begin && !ctx_ing_seg.hold);
+
+  tail_before_next_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && held_q[ctx_ing_seg.ctx] && !ctx_ing_seg.idle |-> !ctx_ing_seg.unit_begin);
+
+  held_has_no_second_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_fire && held_q[ctx_ing_seg.ctx] && !ctx_ing_seg.idle |-> !ctx_ing_seg.hold);
+
 endmodule
 
 bind sj_planner sj_planner_chk u_planner_chk (

@@ -115,6 +115,56 @@ module sj_repack_chk
       ing_seq_piece
   ));
 
+  // Stealing flags on pieces
+  logic out_seen_q;
+  logic [(1 << CtxW)-1:0] held_q;
+  logic group_fire;
+  logic [Lanes-1:0] lane_out;
+
+  assign group_fire = ing_seq_valid && seq_ing_ready;
+
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      lane_out[i] = ing_seq_lane_valid[i] && ing_seq_piece[i].out_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seen_q <= 1'b0;
+      held_q     <= '0;
+    end else if (group_fire) begin
+      out_seen_q <= !ing_seq_group.chunk_last && (out_seen_q || lane_out != '0);
+      for (int i = 0; i < Lanes; i++) begin
+        if (ing_seq_lane_valid[i] && ing_seq_piece[i].tail) begin
+          held_q[ing_seq_group.ctx] <= 1'b0;
+        end else if (ing_seq_lane_valid[i] && ing_seq_piece[i].hold) begin
+          held_q[ing_seq_group.ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  out_last_once_per_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_fire |-> !(out_seen_q && lane_out != '0) && $onehot0(lane_out));
+
+  for (genvar i = 0; i < Lanes; i++) begin : g_lane
+    hold_on_full_piece :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      group_fire && ing_seq_lane_valid[i] && ing_seq_piece[i].hold |->
+        ing_seq_piece[i].bytes == PieceBytesW'(16) && !ing_seq_piece[i].tail);
+
+    tail_on_short_piece :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      group_fire && ing_seq_lane_valid[i] && ing_seq_piece[i].tail |->
+        ing_seq_piece[i].bytes != '0 && ing_seq_piece[i].bytes < PieceBytesW'(16));
+  end
+
+  tail_before_next_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_fire && held_q[ing_seq_group.ctx] && !ing_seq_group.idle |-> !ing_seq_group.unit_begin);
+
   lanes_fill_from_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_seq_valid |-> ing_seq_lane_valid[0]

@@ -1,9 +1,11 @@
 // Descriptor intake and the per-context busy, direction and setup-pending bits.
 // We copy a waiting descriptor in without a handshake, look up its namespace,
 // and run the checks over three cycles (64-bit range compares split in halves).
-// The handshake then either refuses it or accepts it in the same cycle as its
-// first-tweak request. The plan record of an accepted descriptor waits in a
-// one-entry register until the record buffer of its direction takes it.
+// For a unit size that is not a multiple of 16 we first reduce the I/O end
+// modulo the unit size, one bit a cycle. desc_ready is a flop that rises only
+// once the checks are done and the first-tweak and record registers are free,
+// so the handshake either refuses the descriptor or accepts it into those
+// registers, and no descriptor output depends on a port input.
 module sj_ctx_intake
   import sj_pkg::*;
 #(
@@ -58,12 +60,18 @@ module sj_ctx_intake
 
   localparam int HalfW = UnitW / 2;
 
+  localparam int EndW = IoBytesW + 1;
+  localparam int RemW = UnitBytesW + 1;
+  localparam int StepW = $clog2(EndW + 1);
+
   typedef enum logic [2:0] {
     IntakeIdle    = 3'd0,
     IntakeLook    = 3'd1,
     IntakeCompare = 3'd2,
-    IntakeDecide  = 3'd3,
-    IntakeOffer   = 3'd4
+    IntakeDivide  = 3'd3,
+    IntakeEnd     = 3'd4,
+    IntakeDecide  = 3'd5,
+    IntakeOffer   = 3'd6
   } intake_state_e;
 
   intake_state_e state_q;
@@ -89,6 +97,18 @@ module sj_ctx_intake
   logic above_high_cmp_q;
   logic last_high_eq_cmp_q;
   logic [UnitBytesW-1:0] unit_left_cmp_q;
+  logic tailed_cmp_q;
+
+  // I/O end modulo the unit size: end_q shifts out the dividend 16 * j +
+  // bytes - 1 from the top while rem_q keeps the running remainder
+  logic [EndW-1:0] end_q;
+  logic [UnitBytesW-1:0] rem_q;
+  logic [StepW-1:0] step_q;
+  logic [IoBytesW-1:0] bytes_less_q;
+  logic [UnitBytesW-1:0] unit_last_q;
+  logic [UnitBytesW-1:0] held_last_q;
+  logic split_end_q;
+  logic unaligned_end_q;
 
   // Decision stage
   logic range_bad_dec_q;
@@ -96,6 +116,12 @@ module sj_ctx_intake
   err_code_e code_dec_q;
   plan_rec_t rec_dec_q;
   tweak_req_t req_dec_q;
+  logic ready_q;
+
+  // First-tweak request register
+  logic req_valid_q;
+  tweak_req_t req_q;
+  logic req_taken;
 
   // Record write register
   logic wr_valid_q;
@@ -118,7 +144,12 @@ module sj_ctx_intake
   logic wr_taken;
   logic below_first;
   logic above_last;
+  logic split;
+  logic unaligned;
   err_code_e code;
+  logic [RemW-1:0] rem_shift;
+  logic [RemW-1:0] rem_sub;
+  logic [UnitBytesW-1:0] rem_end;
 
   assign ctx_scope_ns = desc_q.ns;
 
@@ -134,7 +165,13 @@ module sj_ctx_intake
           end
         end
         IntakeLook:    state_q <= IntakeCompare;
-        IntakeCompare: state_q <= IntakeDecide;
+        IntakeCompare: state_q <= (entry_unit_bytes_q[3:0] != '0) ? IntakeDivide : IntakeDecide;
+        IntakeDivide: begin
+          if (step_q == '0) begin
+            state_q <= IntakeEnd;
+          end
+        end
+        IntakeEnd:     state_q <= IntakeDecide;
         IntakeDecide:  state_q <= IntakeOffer;
         IntakeOffer: begin
           if (desc_fire) begin
@@ -166,8 +203,9 @@ module sj_ctx_intake
       range_bad_cmp_q     <= 32'(desc_q.ctx) >= NumCtx;
       zero_cmp_q          <= desc_q.bytes == '0;
       ns_bad_cmp_q        <= (32'(desc_q.ns) >= NumNs) || !entry_enable_q;
-      block_bad_cmp_q     <= {1'b0, desc_q.block} >= entry_unit_bytes_q[UnitBytesW-1:4];
+      block_bad_cmp_q     <= {1'b0, desc_q.block, 4'b0000} >= entry_unit_bytes_q;
       unaligned_cmp_q     <= desc_q.bytes[3:0] != '0;
+      tailed_cmp_q        <= entry_unit_bytes_q[3:0] != '0;
       below_low_cmp_q     <= desc_q.unit[HalfW-1:0] < entry_first_q[HalfW-1:0];
       below_high_cmp_q    <= desc_q.unit[UnitW-1:HalfW] < entry_first_q[UnitW-1:HalfW];
       first_high_eq_cmp_q <= desc_q.unit[UnitW-1:HalfW] == entry_first_q[UnitW-1:HalfW];
@@ -178,18 +216,57 @@ module sj_ctx_intake
     end
   end
 
-  // Error code, first failing check wins
+  // Remainder of 16 * j + bytes - 1, one compare-subtract a cycle. A
+  // remainder below the unit size fits RemW bits after the shift.
+  assign rem_shift = {rem_q, end_q[EndW-1]};
+  assign rem_sub = rem_shift - RemW'(entry_unit_bytes_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == IntakeLook) begin
+      bytes_less_q <= desc_q.bytes - 1'b1;
+    end
+    if (state_q == IntakeCompare) begin
+      unit_last_q <= entry_unit_bytes_q - 1'b1;
+      held_last_q <= {entry_unit_bytes_q[UnitBytesW-1:4], 4'b0000} - 1'b1;
+      end_q  <= EndW'({desc_q.block, 4'b0000}) + EndW'(bytes_less_q);
+      rem_q  <= '0;
+      step_q <= StepW'(EndW - 1);
+    end else if (state_q == IntakeDivide) begin
+      end_q  <= {end_q[EndW-2:0], 1'b0};
+      rem_q  <= rem_sub[RemW-1] ? rem_shift[UnitBytesW-1:0] : rem_sub[UnitBytesW-1:0];
+      step_q <= step_q - 1'b1;
+    end
+  end
+
+  // With r = e - 1, the end splits a pair when 16 * m - 1 <= r < u - 1, and
+  // is unaligned when r + 1 is neither a multiple of 16 nor u
+  assign rem_end = rem_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == IntakeEnd) begin
+      split_end_q     <= rem_end != unit_last_q && rem_end >= held_last_q;
+      unaligned_end_q <= rem_end[3:0] != 4'hf && rem_end != unit_last_q;
+    end
+  end
+
+  // Error code, first failing check wins. The start splits a pair when fewer
+  // than 16 bytes of its unit are left.
   assign below_first = below_high_cmp_q || (first_high_eq_cmp_q && below_low_cmp_q);
   assign above_last  = above_high_cmp_q || (last_high_eq_cmp_q && above_low_cmp_q);
+  assign split = tailed_cmp_q &&
+                 (unit_left_cmp_q[UnitBytesW-1:4] == '0 || split_end_q);
+  assign unaligned = tailed_cmp_q ? unaligned_end_q : unaligned_cmp_q;
 
   always_comb begin
     if (ns_bad_cmp_q) begin
       code = ErrNsDisabled;
     end else if (block_bad_cmp_q) begin
       code = ErrBlockRange;
+    end else if (split) begin
+      code = ErrStealSplit;
     end else if (below_first || above_last) begin
       code = ErrUnitRange;
-    end else if (unaligned_cmp_q) begin
+    end else if (unaligned) begin
       code = ErrUnaligned;
     end else begin
       code = ErrNone;
@@ -213,6 +290,7 @@ module sj_ctx_intake
       rec_dec_q.unit_left  <= unit_left_cmp_q;
       rec_dec_q.unit_begun <= 1'b0;
       rec_dec_q.io_first   <= 1'b1;
+      rec_dec_q.steal      <= tailed_cmp_q && code == ErrNone;
 
       req_dec_q.first      <= 1'b1;
       req_dec_q.dir        <= desc_q.dir;
@@ -226,7 +304,8 @@ module sj_ctx_intake
   end
 
   // Handshake. A free in this very cycle already counts, so a descriptor that
-  // meets the last egress beat of its context's I/O is accepted.
+  // meets the last egress beat of its context's I/O is accepted. desc_valid
+  // stays high once shown, so ready_q alone completes the handshake.
   assign offer = state_q == IntakeOffer;
   assign desc_index = desc_q.ctx[IndexW-1:0];
   assign freed_now = (eg_ctx_free_valid[0] && eg_ctx_free_ctx[0] == desc_q.ctx) ||
@@ -244,11 +323,39 @@ module sj_ctx_intake
     end
   end
 
-  assign desc_ready = offer && (refuse || (!wr_valid_q && twk_ctx_req_ready));
-  assign ctx_twk_req_valid = offer && !refuse && !wr_valid_q && desc_valid;
-  assign ctx_twk_req = req_dec_q;
-  assign desc_fire = desc_valid && desc_ready;
+  assign desc_ready = ready_q;
+  assign desc_fire = desc_valid && ready_q;
   assign accept = desc_fire && !refuse;
+  assign req_taken = req_valid_q && twk_ctx_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= (state_q == IntakeDecide || (offer && !desc_fire)) &&
+                 (!wr_valid_q || wr_taken) && (!req_valid_q || req_taken);
+    end
+  end
+
+  // First-tweak request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (accept) begin
+      req_valid_q <= 1'b1;
+    end else if (req_taken) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      req_q <= req_dec_q;
+    end
+  end
+
+  assign ctx_twk_req_valid = req_valid_q;
+  assign ctx_twk_req = req_q;
 
   // Context bits, an accept wins over a clear in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin

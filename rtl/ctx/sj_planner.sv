@@ -5,7 +5,10 @@
 // in the cycle it queues that unit's tq_pop segment, and writes the advanced
 // record back with the chunk's last segment. Held records take that write-back
 // when it hits their context, so back-to-back chunks of one context cost no
-// cycle.
+// cycle. An I/O whose units have a tail gets one segment per unit with the
+// stealing flags, and its egress count is worked out over a few cycles before
+// the chunk's first segment, because the chunk end has to be reduced modulo
+// the unit size.
 module sj_planner
   import sj_pkg::*;
 #(
@@ -66,6 +69,13 @@ module sj_planner
     KindPlan = 2'd2
   } kind_e;
 
+  typedef enum logic [1:0] {
+    PrepStart  = 2'd0,
+    PrepDivide = 2'd1,
+    PrepSum    = 2'd2,
+    PrepDone   = 2'd3
+  } prep_e;
+
   typedef enum logic [2:0] {
     ModeIdle    = 3'd0,
     ModeBad     = 3'd1,
@@ -108,6 +118,15 @@ module sj_planner
   logic [ChunkBytesW-1:0] rem_cut_q;
   plan_rec_t rec_cut_q;
   logic max_cut_q;
+  logic split_cut_q;
+  logic eg_nonzero_q;
+
+  // Egress count of a chunk of a stealing I/O
+  prep_e prep_q;
+  logic short_prep_q;
+  logic whole_prep_q;
+  logic [ChunkBytesW-1:0] pos_prep_q;
+  logic [ChunkBytesW-1:0] eg_prep_q;
 
   // Record buffer
   logic rec_wr_valid;
@@ -274,12 +293,16 @@ module sj_planner
     end else if (kind_cut_q == KindBad) begin
       mode = ModeBad;
     end else if (!first_cut_q) begin
-      mode = wrap_cut_q ? ModeWrap : ModeCut;
+      if (split_cut_q) begin
+        mode = ModeOverrun;
+      end else begin
+        mode = (wrap_cut_q && !rec_cut_q.steal) ? ModeWrap : ModeCut;
+      end
     end else if (chunk_ended) begin
       mode = ModeEnded;
     end else if (chunk_overrun) begin
       mode = ModeOverrun;
-    end else if (rec_cut_q.failed) begin
+    end else if (rec_cut_q.failed && !rec_cut_q.steal) begin
       mode = ModeFailed;
     end else begin
       mode = ModeCut;
@@ -327,6 +350,37 @@ module sj_planner
   assign unit_next = at_max ? rec_cut_q.unit : unit_inc;
   assign unit_blocks_less = rec_cut_q.unit_bytes[UnitBytesW-1:4] - 1'b1;
 
+  // Stealing. A unit with a tail never folds, so bytes of the next unit that
+  // complete no block go into a carry-only segment after the tail.
+  logic steal;
+  logic [3:0] tail_bytes;
+  logic past_held;
+  logic seg_end;
+  logic [ChunkBytesW:0] rem_tail;
+  logic held_here;
+  logic small_unit;
+  logic spill_block;
+  logic next_bare;
+  logic pieces_two;
+  logic fold_plain;
+  logic split_now;
+
+  assign steal = rec_cut_q.steal;
+  assign tail_bytes = rec_cut_q.unit_bytes[3:0];
+  assign past_held = !left_high && unit_left[ChunkBytesW-1:0] <= ChunkBytesW'(tail_bytes);
+  assign seg_end = !in_unit || exact;
+  assign rem_tail = {1'b0, rem_cut_q} + (ChunkBytesW + 1)'(tail_bytes);
+  assign held_here = !past_held &&
+      (seg_end || (!left_high && {1'b0, unit_left[ChunkBytesW-1:0]} <= rem_tail));
+  assign small_unit = rec_cut_q.unit_bytes[UnitBytesW-1:5] == '0;
+  assign spill_block = spill[ChunkBytesW-1:4] != '0;
+  assign next_bare = !spill_block || (small_unit && spill[ChunkBytesW-1:5] == '0 &&
+                                      spill[4:0] < rec_cut_q.unit_bytes[4:0]);
+  assign pieces_two = (rem_cut_q[ChunkBytesW-1:5] != '0) ||
+                      (6'(rec_cut_q.open_bytes) + 6'(rem_cut_q[4:0]) >= 6'd32);
+  assign fold_plain = fold && !steal;
+  assign split_now = first_cut_q && steal && past_held;
+
   // Segment and write-back for each mode
   logic idle_like;
   logic seg_last;
@@ -339,6 +393,8 @@ module sj_planner
   logic [ChunkBytesW-1:0] eg_bytes;
   logic eg_io_end;
   logic needs_hdr;
+  logic hdr_due;
+  logic eg_nonzero;
 
   assign idle_like = mode == ModeIdle || mode == ModeBad || mode == ModeEnded;
   assign open_plus = ChunkBytesW'(rec_cut_q.open_bytes) + bytes_cut_q;
@@ -351,6 +407,8 @@ module sj_planner
     seg.seg_bytes   = rem_cut_q;
     seg.fail        = 1'b1;
     seg.idle        = idle_like;
+    seg.last_piece  = 1'b1;
+    seg.out_last    = eg_nonzero;
     wb_rec          = rec_cut_q;
     wb_max          = at_max;
     wb_rec.io_left  = io_left - IoBytesW'(bytes_cut_q);
@@ -385,6 +443,17 @@ module sj_planner
         wb_rec.open_bytes = '0;
         err_now           = 1'b1;
         err_code          = ErrOverrun;
+        // A held block first gets its tail, so the pair recombines and
+        // leaves failed, and the rest of the chunk follows
+        if (split_now) begin
+          seg.chunk_last = 1'b0;
+          seg.last_piece = 1'b0;
+          seg.out_last   = 1'b0;
+          seg.seg_bytes  = unit_left[ChunkBytesW-1:0];
+          seg.tail       = 1'b1;
+          err_now        = 1'b0;
+        end
+        mid_rec.open_bytes = '0;
       end
       ModeFailed: begin
         seg.open_bytes    = rec_cut_q.open_bytes;
@@ -399,18 +468,32 @@ module sj_planner
         wb_rec.open_bytes = ends ? '0 : rem_cut_q[3:0];
       end
       default: begin
-        seg.chunk_last = in_unit || fold;
+        seg.chunk_last = in_unit || fold_plain;
         seg.open_bytes = rec_cut_q.open_bytes;
-        seg.seg_bytes  = (in_unit || fold) ? rem_cut_q : unit_left[ChunkBytesW-1:0];
-        seg.flush      = (in_unit || fold) && ends;
+        seg.seg_bytes  = (in_unit || fold_plain) ? rem_cut_q : unit_left[ChunkBytesW-1:0];
+        seg.flush      = (in_unit || fold_plain) && ends;
         seg.unit_begin = unit_begin;
-        seg.tq_pop     = unit_begin && !rec_cut_q.io_first;
+        seg.tq_pop     = unit_begin && !rec_cut_q.io_first && !rec_cut_q.failed;
         seg.unit       = rec_cut_q.unit;
-        seg.fail       = 1'b0;
-        err_now        = wrap_now;
+        seg.fail       = rec_cut_q.failed;
+        seg.last_piece = seg.chunk_last;
+        seg.out_last   = seg.chunk_last && eg_nonzero;
+        err_now        = wrap_now && !rec_cut_q.failed;
         err_code       = ErrUnitWrap;
 
-        if (exact || fold) begin
+        if (steal) begin
+          seg.flush      = seg_end || ends;
+          seg.hold       = held_here;
+          seg.tail       = seg_end;
+          seg.last_piece = in_unit ? (exact || reach || first_cut_q) : !spill_block;
+          if (in_unit) begin
+            seg.out_last = exact || (held_here ? pieces_two : reach);
+          end else begin
+            seg.out_last = next_bare;
+          end
+        end
+
+        if (exact || fold_plain) begin
           wb_rec.unit       = unit_next;
           wb_max            = next_max;
           wb_rec.block      = '0;
@@ -418,7 +501,7 @@ module sj_planner
           wb_rec.io_first   = 1'b0;
           wb_rec.unit_left  = exact ? rec_cut_q.unit_bytes : {unit_blocks_less, -spill[3:0]};
           wb_rec.open_bytes = exact ? '0 : spill[3:0];
-          wb_rec.failed     = wrap_now;
+          wb_rec.failed     = rec_cut_q.failed || wrap_now;
         end else begin
           wb_rec.unit_left  = unit_left - UnitBytesW'(rem_cut_q);
           wb_rec.unit_begun = rec_cut_q.unit_begun || unit_begin;
@@ -432,17 +515,93 @@ module sj_planner
         mid_rec.unit_begun = 1'b0;
         mid_rec.io_first   = 1'b0;
         mid_rec.open_bytes = '0;
+        mid_rec.failed     = rec_cut_q.failed || wrap_now;
       end
     endcase
   end
 
   assign seg_last = seg.chunk_last;
 
+  // Egress count of a stealing chunk. We find where the chunk ends in its
+  // last unit (pos) by reducing the bytes past the first unit's end with a
+  // greedy shift-subtract, at most eight steps because a unit has at least 17
+  // bytes. The count is open + c less the bytes left open at pos, less a held
+  // block whose tail is not complete, plus one held earlier whose tail is.
+  logic prep_needed;
+  logic prep_busy;
+  logic [7:0][UnitBytesW+7:0] div_step;
+  logic div_hit;
+  logic [ChunkBytesW-1:0] div_sub;
+  logic [3:0] pos_low;
+  logic prep_minus;
+  logic prep_plus;
+  logic [ChunkBytesW-1:0] eg_steal;
+
+  assign prep_needed = cut_valid_q && first_cut_q && mode == ModeCut && steal;
+  assign prep_busy = prep_needed && prep_q != PrepDone;
+
+  always_comb begin
+    div_hit = 1'b0;
+    div_sub = '0;
+    for (int k = 0; k < 8; k++) begin
+      div_step[k] = (UnitBytesW + 8)'(rec_cut_q.unit_bytes) << k;
+      if (div_step[k] <= (UnitBytesW + 8)'(pos_prep_q)) begin
+        div_hit = 1'b1;
+        div_sub = div_step[k][ChunkBytesW-1:0];
+      end
+    end
+  end
+
+  assign pos_low = short_prep_q ? open_plus[3:0] : (whole_prep_q ? 4'd0 : pos_prep_q[3:0]);
+  assign prep_minus = short_prep_q ? held_here :
+      (!whole_prep_q && UnitBytesW'(pos_prep_q) >= {rec_cut_q.unit_bytes[UnitBytesW-1:4], 4'b0000});
+  assign prep_plus = !short_prep_q && past_held;
+  assign eg_steal = open_plus - ChunkBytesW'(pos_low) - (prep_minus ? ChunkBytesW'(16) : '0) +
+                    (prep_plus ? ChunkBytesW'(16) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_q <= PrepDone;
+    end else if (cut_load) begin
+      prep_q <= PrepStart;
+    end else if (prep_busy) begin
+      unique case (prep_q)
+        PrepStart:  prep_q <= in_unit ? PrepSum : PrepDivide;
+        PrepDivide: prep_q <= div_hit ? PrepDivide : PrepSum;
+        default:    prep_q <= PrepDone;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_busy) begin
+      unique case (prep_q)
+        PrepStart: begin
+          short_prep_q <= in_unit && !exact;
+          whole_prep_q <= exact;
+          pos_prep_q   <= spill;
+        end
+        PrepDivide: begin
+          if (div_hit) begin
+            pos_prep_q <= pos_prep_q - div_sub;
+          end
+        end
+        default: begin
+          eg_prep_q <= eg_steal;
+        end
+      endcase
+    end
+  end
+
   // Egress header of the chunk, queued with its first segment
   always_comb begin
     if (idle_like) begin
       eg_bytes = bytes_cut_q;
-    end else if (mode == ModeOverrun || chunk_ends) begin
+    end else if (mode == ModeOverrun) begin
+      eg_bytes = open_plus + (split_now ? ChunkBytesW'(16) : '0);
+    end else if (steal) begin
+      eg_bytes = eg_prep_q;
+    end else if (chunk_ends) begin
       eg_bytes = open_plus;
     end else begin
       eg_bytes = {open_plus[ChunkBytesW-1:4], 4'b0000};
@@ -453,7 +612,19 @@ module sj_planner
   // In the first cycle rem_cut_q is the chunk's byte count, so reach tells
   // the second without waiting for open_plus.
   assign eg_io_end = !idle_like && (mode == ModeOverrun || chunk_ends);
-  assign needs_hdr = first_cut_q && (idle_like ? bytes_cut_q != '0 : (eg_io_end || reach));
+  always_comb begin
+    if (idle_like) begin
+      hdr_due = bytes_cut_q != '0;
+    end else if (eg_io_end) begin
+      hdr_due = 1'b1;
+    end else if (steal) begin
+      hdr_due = eg_prep_q != '0;
+    end else begin
+      hdr_due = reach;
+    end
+  end
+  assign needs_hdr = first_cut_q && hdr_due;
+  assign eg_nonzero = first_cut_q ? hdr_due : eg_nonzero_q;
 
   // Output queues
   logic seg_in_ready;
@@ -471,7 +642,7 @@ module sj_planner
   logic seg_pop;
   logic eg_pop;
 
-  assign push_ready = cut_valid_q && seg_in_ready && (!needs_hdr || eg_in_ready) &&
+  assign push_ready = cut_valid_q && !prep_busy && seg_in_ready && (!needs_hdr || eg_in_ready) &&
                       (!(seg_last && needs_wb) || rec_wr_ready);
   assign ctx_twk_req_valid = push_ready && seg.tq_pop;
   assign push = push_ready && (!seg.tq_pop || twk_ctx_req_ready);
@@ -562,12 +733,14 @@ module sj_planner
       first_cut_q <= 1'b0;
       wrap_cut_q  <= 1'b0;
       ends_cut_q  <= 1'b0;
+      split_cut_q <= 1'b0;
       kind_cut_q  <= KindIdle;
     end else if (cut_load) begin
       cut_valid_q <= 1'b1;
       first_cut_q <= 1'b1;
       wrap_cut_q  <= 1'b0;
       ends_cut_q  <= 1'b0;
+      split_cut_q <= 1'b0;
       kind_cut_q  <= kind_load;
     end else if (cut_done) begin
       cut_valid_q <= 1'b0;
@@ -575,6 +748,7 @@ module sj_planner
       first_cut_q <= 1'b0;
       wrap_cut_q  <= at_max;
       ends_cut_q  <= ends;
+      split_cut_q <= mode == ModeOverrun;
     end
   end
 
@@ -590,6 +764,9 @@ module sj_planner
       rem_cut_q <= spill;
       rec_cut_q <= mid_rec;
       max_cut_q <= next_max;
+    end
+    if (push && first_cut_q) begin
+      eg_nonzero_q <= hdr_due;
     end
   end
 

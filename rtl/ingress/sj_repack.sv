@@ -4,7 +4,9 @@
 // the chunk. Each group is one funnel shift of the two oldest buffer beats by
 // a byte offset that changes only between segments, with the carry bytes laid
 // over the front of a chunk's first group. A partial last piece becomes a
-// short piece on flush and is written back to the carry record otherwise.
+// short piece on flush and is written back to the carry record otherwise. The
+// stealing flags of a segment land on its last full piece (hold), its short
+// piece (tail) and the piece that ends the chunk's egress (out_last).
 module sj_repack
   import sj_pkg::*;
 #(
@@ -45,6 +47,10 @@ module sj_repack
     logic             chunk_first;
     logic             chunk_last;
     logic             flush;
+    logic             hold;
+    logic             tail;
+    logic             out_last;
+    logic             last_piece;
     logic             unit_begin;
     logic             tq_pop;
     logic [UnitW-1:0] unit;
@@ -81,6 +87,11 @@ module sj_repack
   logic [Lanes-1:0] lane_part;
   logic [Lanes-1:0] lane_emit;
   logic [Lanes-1:0] lane_fail;
+  logic [Lanes-1:0] lane_last_full;
+  logic [Lanes-1:0] lane_prev_full;
+  logic [Lanes-1:0] lane_short;
+  logic [Lanes-1:0] lane_ends;
+  logic [Lanes-1:0] lane_out_last;
   logic emits;
   logic carry_piece;
   logic fire;
@@ -150,6 +161,25 @@ module sj_repack
     end
   end
 
+  // Where each piece sits in its segment, from the bytes left before it
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      lane_last_full[i] = lane_full[i] && left_q < LeftW'(16 * (i + 2));
+      lane_prev_full[i] = lane_full[i] && left_q >= LeftW'(16 * (i + 2)) &&
+                          left_q < LeftW'(16 * (i + 3));
+      lane_short[i] = lane_part[i] && seg_q.flush;
+      lane_ends[i] = lane_short[i] ||
+          (lane_last_full[i] && (!seg_q.flush || left_q == LeftW'(16 * (i + 1))));
+      if (seg_q.tail) begin
+        lane_out_last[i] = seg_q.out_last && lane_short[i];
+      end else if (seg_q.hold) begin
+        lane_out_last[i] = seg_q.out_last && lane_prev_full[i];
+      end else begin
+        lane_out_last[i] = seg_q.out_last && lane_ends[i];
+      end
+    end
+  end
+
   assign emits = |lane_emit;
   assign carry_piece = |lane_part && !seg_q.flush && seg_q.chunk_last;
 
@@ -184,6 +214,10 @@ module sj_repack
         seg_q.chunk_first <= ctx_ing_seg.chunk_first;
         seg_q.chunk_last  <= ctx_ing_seg.chunk_last;
         seg_q.flush       <= ctx_ing_seg.flush;
+        seg_q.hold        <= ctx_ing_seg.hold;
+        seg_q.tail        <= ctx_ing_seg.tail;
+        seg_q.out_last    <= ctx_ing_seg.out_last;
+        seg_q.last_piece  <= ctx_ing_seg.last_piece;
         seg_q.unit_begin  <= ctx_ing_seg.unit_begin;
         seg_q.tq_pop      <= ctx_ing_seg.tq_pop;
         seg_q.unit        <= ctx_ing_seg.unit;
@@ -283,7 +317,7 @@ module sj_repack
   always_comb begin
     out_in.group.ctx         = seg_q.ctx;
     out_in.group.chunk_first = seg_q.chunk_first && first_group_q;
-    out_in.group.chunk_last  = seg_q.chunk_last && last_emit;
+    out_in.group.chunk_last  = seg_q.last_piece && last_emit;
     out_in.group.unit_begin  = seg_q.unit_begin && first_group_q;
     out_in.group.tq_pop      = seg_q.tq_pop && first_group_q;
     out_in.group.unit        = seg_q.unit;
@@ -294,6 +328,9 @@ module sj_repack
       out_in.piece[i].data  = stream[BlockW*i+:BlockW];
       out_in.piece[i].bytes = lane_emit[i] ? lane_len[i] : '0;
       out_in.piece[i].fail  = lane_fail[i];
+      out_in.piece[i].hold  = seg_q.hold && lane_last_full[i];
+      out_in.piece[i].tail  = seg_q.tail && lane_short[i];
+      out_in.piece[i].out_last = lane_out_last[i];
     end
   end
 

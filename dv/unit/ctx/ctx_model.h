@@ -15,6 +15,7 @@ enum ErrCode {
   kErrNone = 0,
   kErrNsDisabled = 1,
   kErrBlockRange = 2,
+  kErrStealSplit = 3,
   kErrUnitRange = 4,
   kErrUnaligned = 5,
   kErrIdleChunk = 7,
@@ -60,6 +61,10 @@ struct Seg {
   unsigned open_bytes = 0;
   unsigned seg_bytes = 0;
   bool flush = false;
+  bool hold = false;
+  bool tail = false;
+  bool out_last = false;
+  bool last_piece = false;
   bool unit_begin = false;
   bool tq_pop = false;
   u64 unit = 0;
@@ -80,7 +85,8 @@ struct Seg {
     return ctx == o.ctx && chunk_first == o.chunk_first && chunk_last == o.chunk_last &&
            open_bytes == o.open_bytes && seg_bytes == o.seg_bytes && flush == o.flush &&
            unit_begin == o.unit_begin && tq_pop == o.tq_pop && unit == o.unit && fail == o.fail &&
-           idle == o.idle;
+           idle == o.idle && hold == o.hold && tail == o.tail && out_last == o.out_last &&
+           last_piece == o.last_piece;
   }
 };
 
@@ -146,6 +152,8 @@ struct Expect {
 // u * unit_bytes - 16 * j, and its first block ends 16 bytes later.
 struct Io {
   bool failed = false;
+  // Units have a tail and the descriptor passed its checks
+  bool steal = false;
   u64 fail_unit = 0;
   unsigned ns = 0;
   unsigned epoch = 0;
@@ -195,20 +203,29 @@ class Model {
     }
 
     const NsEntry& e = table_[d.ns];
+    const u64 u = e.unit_bytes;
+    const u64 m = u / 16;
+    const u64 end = ((16ull * d.block + d.bytes - 1) % u) + 1;
+    const bool tailed = u % 16 != 0;
+    const bool start_tail = tailed && 16ull * d.block < u && u - 16ull * d.block < 16;
+    const bool end_split = tailed && end >= 16 * m && end < u;
     unsigned code = kErrNone;
     if (d.ns >= num_ns_ || !e.enable) {
       code = kErrNsDisabled;
-    } else if (d.block >= e.unit_bytes / 16) {
+    } else if (16ull * d.block >= u) {
       code = kErrBlockRange;
+    } else if (start_tail || end_split) {
+      code = kErrStealSplit;
     } else if (d.unit < e.first_unit || d.unit > e.last_unit) {
       code = kErrUnitRange;
-    } else if (d.bytes % 16 != 0) {
+    } else if (end % 16 != 0 && end != u) {
       code = kErrUnaligned;
     }
 
     Io& io = io_[d.ctx];
     io = Io();
     io.failed = code != kErrNone;
+    io.steal = tailed && !io.failed;
     io.fail_unit = d.unit;
     io.ns = d.ns;
     io.epoch = e.epoch;
@@ -275,19 +292,50 @@ class Model {
     }
 
     uint32_t left = io.bytes - io.pos;
-    unsigned open = io.pos % 16;
+    unsigned open = io.steal ? unsigned(offset(io, io.pos) % 16) : io.pos % 16;
     bool ends = c == left;
+    if (c > left && io.steal && offset(io, io.pos) >= io.unit_bytes / 16 * 16) {
+      // A block is held: its tail first, so the pair leaves failed, then the rest
+      u64 unit_end = unit_start(io, rel_unit(io, io.pos) + 1);
+      Seg t = base_seg(h.ctx, open, unsigned(unit_end - io.pos));
+      t.chunk_last = false;
+      t.last_piece = false;
+      t.flush = true;
+      t.tail = true;
+      t.fail = true;
+      t.unit = unit_at(io, io.pos);
+      Seg r = base_seg(h.ctx, 0, unsigned(c - (unit_end - io.pos)));
+      r.chunk_first = false;
+      r.flush = true;
+      r.fail = true;
+      r.unit = t.unit;
+      r.out_last = true;
+      r.last_piece = true;
+      r.ends_io = true;
+      push_eg(dir, {h.ctx, open + c + 16, true}, t);
+      exp.seg[dir].push_back(t);
+      exp.seg[dir].push_back(r);
+      exp.err[dir].push_back({h.ctx, kErrOverrun});
+      io.failed = true;
+      io.pos = io.bytes;
+      return;
+    }
     if (c > left) {
       Seg s = base_seg(h.ctx, open, c);
       s.flush = true;
       s.fail = true;
-      s.unit = io.failed ? io.fail_unit : unit_at(io, io.pos);
+      s.unit = io.failed && !io.steal ? io.fail_unit : unit_at(io, io.pos);
       push_eg(dir, {h.ctx, open + c, true}, s);
       s.ends_io = true;
+      s.out_last = true;
       exp.seg[dir].push_back(s);
       exp.err[dir].push_back({h.ctx, kErrOverrun});
       io.failed = true;
       io.pos = io.bytes;
+      return;
+    }
+    if (io.steal) {
+      cut_steal(dir, h.ctx, io, c, ends);
       return;
     }
     unsigned eg_bytes = ends ? open + c : (open + c) / 16 * 16;
@@ -298,6 +346,7 @@ class Model {
       s.unit = io.fail_unit;
       push_eg(dir, {h.ctx, eg_bytes, ends}, s);
       s.ends_io = ends;
+      s.out_last = eg_bytes != 0;
       exp.seg[dir].push_back(s);
       io.pos += c;
       return;
@@ -320,6 +369,7 @@ class Model {
     s.ctx = ctx;
     s.chunk_first = true;
     s.chunk_last = true;
+    s.last_piece = true;
     s.open_bytes = open;
     s.seg_bytes = bytes;
     return s;
@@ -331,6 +381,8 @@ class Model {
   static u64 unit_start(const Io& io, u64 u) {
     return u == 0 ? 0 : u * io.unit_bytes - 16ull * io.j;
   }
+  // Byte offset inside its unit of I/O position x
+  static u64 offset(const Io& io, u64 x) { return (16ull * io.j + x) % io.unit_bytes; }
 
   void push_eg(unsigned dir, const EgHdr& e, Seg& first) {
     if (e.bytes == 0) return;
@@ -344,6 +396,7 @@ class Model {
     s.fail = true;
     s.idle = true;
     push_eg(dir, {h.ctx, h.bytes, false}, s);
+    s.out_last = h.bytes != 0;
     exp.seg[dir].push_back(s);
     if (code != kErrNone) exp.err[dir].push_back({h.ctx, code});
   }
@@ -407,6 +460,8 @@ class Model {
       segs.back().flush = ends;
     }
     segs.back().ends_io = ends;
+    for (Seg& s : segs) s.last_piece = s.chunk_last;
+    segs.back().out_last = eg_bytes != 0;
 
     push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
     for (Seg& s : segs) {
@@ -426,6 +481,87 @@ class Model {
       exp.err[dir].push_back({ctx, kErrUnitWrap});
       io.failed = true;
       io.fail_unit = kMaxUnit;
+    }
+    io.pos = unsigned(q);
+  }
+
+  // Segments of a chunk of an I/O whose units have a tail: one per unit the
+  // chunk touches. Pieces of unit u are its full blocks and its tail, and a
+  // piece belongs to the segment holding its last byte. The held block (the
+  // unit's last full block) and the tail leave with the chunk that completes
+  // the tail.
+  void cut_steal(unsigned dir, unsigned ctx, Io& io, unsigned c, bool ends) {
+    const u64 p = io.pos;
+    const u64 q = p + c;
+    const u64 ub = io.unit_bytes;
+    const u64 m = ub / 16;
+    const u64 b = ub % 16;
+    const long long shift = 16ll * io.j;
+
+    std::vector<Seg> segs;
+    std::vector<unsigned> pieces;
+    std::vector<unsigned> outgoing;
+    unsigned eg_bytes = 0;
+    for (u64 u = rel_unit(io, p);; u++) {
+      const long long start = (long long)(u * ub) - shift;
+      const long long stop = start + (long long)ub;
+      if (start >= (long long)q) break;
+      const u64 from = std::max<long long>((long long)p, start);
+      const u64 to = std::min<long long>((long long)q, stop);
+      Seg s = base_seg(ctx, segs.empty() ? unsigned(offset(io, p) % 16) : 0, unsigned(to - from));
+      s.chunk_first = segs.empty();
+      s.chunk_last = false;
+      s.last_piece = false;
+      s.unit = io.n + u;
+      s.fail = io.failed;
+      unsigned full = 0;
+      for (u64 k = 0; k < m; k++) {
+        long long e = start + 16ll * (long long)(k + 1);
+        if ((long long)from < e && e <= (long long)to) full++;
+      }
+      const long long held_end = start + 16ll * (long long)m;
+      s.hold = (long long)from < held_end && held_end <= (long long)to;
+      s.tail = (long long)to == stop;
+      s.flush = s.tail;
+      const long long first_end = u == 0 ? 16 : start + 16;
+      s.unit_begin = (long long)p < first_end && first_end <= (long long)q;
+      s.tq_pop = s.unit_begin && u != 0 && !io.failed;
+      unsigned n = full + (s.tail ? 1 : 0);
+      unsigned out = n - (s.hold ? 1 : 0);
+      unsigned bytes = 16 * full + (s.tail ? unsigned(b) : 0);
+      if (s.hold && !s.tail) bytes -= 16;
+      if (s.tail && !s.hold) bytes += 16;
+      eg_bytes += bytes;
+      segs.push_back(s);
+      pieces.push_back(n);
+      outgoing.push_back(out);
+    }
+    segs.back().chunk_last = true;
+    if (ends) segs.back().flush = true;
+    segs.back().ends_io = ends;
+    size_t last = segs.size() - 1;
+    while (last > 0 && pieces[last] == 0) last--;
+    segs[last].last_piece = true;
+    for (size_t i = segs.size(); i-- > 0;) {
+      if (outgoing[i] != 0) {
+        segs[i].out_last = true;
+        break;
+      }
+    }
+
+    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
+    for (Seg& s : segs) {
+      if (s.tq_pop) {
+        TwkReq t;
+        t.dir = dir;
+        t.ctx = ctx;
+        t.ns = io.ns;
+        t.epoch = io.epoch;
+        t.unit = s.unit;
+        exp.twk[dir].push_back(t);
+        s.twk_index = exp.twk_made[dir]++;
+      }
+      exp.seg[dir].push_back(s);
     }
     io.pos = unsigned(q);
   }

@@ -39,7 +39,7 @@ struct Layout {
 const Layout kDesc{8, 5, 1, 64, 20, 32};
 const Layout kEntry{1, 1, 1, 8, 4, 6, 25, 64, 64, 16};
 const Layout kHdr{8, 13, 1};
-const Layout kSeg{8, 1, 1, 4, 13, 1, 1, 1, 64, 1, 1};
+const Layout kSeg{8, 1, 1, 4, 13, 1, 1, 1, 1, 1, 1, 1, 64, 1, 1};
 const Layout kEg{8, 13, 1};
 const Layout kTwk{1, 1, 8, 5, 16, 64, 20, 1};
 const Layout kErr{8, 5};
@@ -90,10 +90,10 @@ std::string fmt(const char* f, ...) {
 }
 
 std::string show(const Seg& s) {
-  return fmt("seg{ctx %u first %d last %d open %u bytes %u flush %d ub %d tq %d unit %016" PRIx64
-             " fail %d idle %d}",
-             s.ctx, s.chunk_first, s.chunk_last, s.open_bytes, s.seg_bytes, s.flush, s.unit_begin,
-             s.tq_pop, s.unit, s.fail, s.idle);
+  return fmt("seg{ctx %u first %d last %d open %u bytes %u flush %d hold %d tail %d out %d lp %d"
+             " ub %d tq %d unit %016" PRIx64 " fail %d idle %d}",
+             s.ctx, s.chunk_first, s.chunk_last, s.open_bytes, s.seg_bytes, s.flush, s.hold, s.tail,
+             s.out_last, s.last_piece, s.unit_begin, s.tq_pop, s.unit, s.fail, s.idle);
 }
 std::string show(const EgHdr& e) {
   return fmt("eg{ctx %u bytes %u io_end %d}", e.ctx, e.bytes, e.io_end);
@@ -144,6 +144,8 @@ struct Phase {
   int jump_from = -1;
   int jump_count = 0;
   unsigned jump_ns = 7;
+  // Unit sizes that replace table entries for the phase
+  std::vector<std::pair<unsigned, uint32_t>> unit_sizes;
   // First tweaks come back in order with the tweak generator's timing, and
   // at most four are outstanding
   bool generator_timing = false;
@@ -202,6 +204,18 @@ enum Cover {
   kCovJumpLastBlock,
   kCovJumpTop,
   kCovJumpUnitEnd,
+  kCovErrStealSplit,
+  kCovHold,
+  kCovTailSeg,
+  kCovHoldAndTail,
+  kCovTailOwnChunk,
+  kCovTailSplit,
+  kCovChunkEndsAtHeld,
+  kCovHeldOnlyLast,
+  kCovCarryOnly,
+  kCovOverrunHeld,
+  kCovStartAtHeld,
+  kCovStartMidEndTail,
   kCovCount
 };
 
@@ -212,7 +226,10 @@ const char* const kCoverName[kCovCount] = {
     "first-unit",   "multi-seg",      "open-bytes",    "short-flush",    "fold",
     "wrap-tail",    "no-eg-header",   "bad-chunk",     "high-ctx",       "held-pending",
     "hdr-next-cycle", "same-ctx-b2b", "x-y-x",         "reset-in-flight", "free-race",
-    "jump-start",   "jump-last-block", "jump-top",     "jump-unit-end"};
+    "jump-start",   "jump-last-block", "jump-top",     "jump-unit-end",
+    "err-steal-split", "hold",         "tail",          "hold-and-tail",  "tail-own-chunk",
+    "tail-split",   "chunk-ends-at-held", "held-only-last", "carry-only",  "overrun-held",
+    "start-at-held", "mid-start-tail-end"};
 
 class Bench {
  public:
@@ -239,6 +256,7 @@ class Bench {
         bool impossible = num_ctx_ == 256 && (i == kCovRefuseCtxId || i == kCovHighCtx);
         if (cover_[i] == 0 && !impossible) fail(std::string("case never reached: ") + kCoverName[i]);
       }
+      if (tails_seen_ != 0xfffeu) fail(fmt("tail lengths seen %04x, expected every one of 1 to 15", tails_seen_));
     } catch (const Failure& f) {
       std::printf("FAIL ctx: %s (cycle %ld)\n", f.what.c_str(), cycle_);
       return 1;
@@ -278,6 +296,7 @@ class Bench {
   long segs_seen_ = 0;
   long cover_[kCovCount] = {};
   long accept_cycle_[256] = {};
+  unsigned tails_seen_ = 0;
   std::deque<std::pair<unsigned, long>> recent_hdr_[2];
   long dir_segs_[2] = {0, 0};
   long dir_first_[2] = {-1, -1};
@@ -480,6 +499,48 @@ class Bench {
     p.measure = true;
     p.hold_chunks = true;
     v.push_back(p);
+
+    // Units with a tail: 17, 31, 520, 4095 and 4097 bytes
+    p = Phase();
+    p.name = "steal";
+    p.descriptors = 1500;
+    p.ns_choice = {0, 1, 2, 3, 7};
+    p.unit_sizes = {{0, 4095}, {1, 4097}, {2, 17}, {3, 31}, {7, 520}};
+    p.p_fail = 0.25;
+    v.push_back(p);
+
+    p.name = "steal-short";
+    p.descriptors = 800;
+    p.chunk_mode = 3;
+    p.ns_choice = {2, 3, 7};
+    v.push_back(p);
+
+    p.name = "steal-blocks";
+    p.descriptors = 600;
+    p.chunk_mode = 2;
+    v.push_back(p);
+
+    // Descriptors back to back, half of them for units with a tail
+    p.name = "steal-b2b";
+    p.descriptors = 400;
+    p.chunk_mode = 0;
+    p.p_desc = 1.0;
+    p.p_refuse = 0.2;
+    p.ns_choice = {0, 2, 4, 6, 7};
+    p.unit_sizes = {{0, 4095}, {2, 17}};
+    v.push_back(p);
+
+    // Every tail length
+    for (uint32_t b = 1; b < 16; b++) {
+      p = Phase();
+      p.name = fmt("tail-%u", b);
+      p.descriptors = 80;
+      p.ns_choice = {2, 3, 7};
+      p.unit_sizes = {{2, 16 + b}, {3, 48 + b}, {7, 496 + b}};
+      p.chunk_mode = b % 2 ? 3 : 0;
+      p.p_fail = 0.2;
+      v.push_back(p);
+    }
     return v;
   }
 
@@ -647,6 +708,7 @@ class Bench {
     const NsEntry& e = table_[d.ns];
     d.bytes = unsigned(range(1, ph_->max_blocks)) * 16;
     const uint32_t blocks = e.unit_bytes / 16;
+    const bool tailed = e.unit_bytes % 16 != 0;
     if (jump_run) {
       d.block = blocks - 1 - unsigned(range(0, std::min(63u, blocks - 1)));
       if (chance(0.3)) d.block = blocks - 1;
@@ -660,6 +722,7 @@ class Bench {
         d.block = unsigned(range(1, blocks - 1));
       }
     }
+    if (tailed) steal_length(d);
     if (d.ns == 4) {
       // Range edges of a namespace whose bounds differ in both halves
       double w = uni();
@@ -711,8 +774,45 @@ class Bench {
         }
       }
       if (kind == 3 || chance(0.1)) d.bytes += unsigned(range(1, 15));
+      if (kind == 4 && table_[d.ns].unit_bytes % 16 != 0) steal_split(d);
     }
     return true;
+  }
+
+  // A healthy length for a unit with a tail: the I/O ends at the end of a
+  // unit or on a block boundary before a unit's held block
+  void steal_length(Desc& d) {
+    const uint64_t ub = table_[d.ns].unit_bytes;
+    const uint64_t m = ub / 16;
+    const uint64_t start = 16ull * d.block;
+    const uint64_t most = std::max<uint64_t>(1, uint64_t(ph_->max_blocks) * 16 / ub);
+    uint64_t end = range(0, most) * ub;
+    if (m >= 2 && chance(0.4)) {
+      end += 16 * range(1, m - 1);
+    } else {
+      end += ub;
+    }
+    if (end <= start) end = ub;
+    d.bytes = uint32_t(end - start);
+  }
+
+  // Descriptors that split a stealing pair: a start at the tail, or an end
+  // right after a held block or inside a tail
+  void steal_split(Desc& d) {
+    const uint64_t ub = table_[d.ns].unit_bytes;
+    const uint64_t m = ub / 16;
+    const uint64_t b = ub % 16;
+    int kind = int(range(0, 2));
+    if (kind == 0) {
+      d.block = uint32_t(m);
+      d.bytes = uint32_t(range(1, 3)) * 16;
+      return;
+    }
+    d.block = uint32_t(range(0, m - 1));
+    uint64_t end = range(0, 2) * ub + 16 * m + (kind == 1 ? 0 : range(1, b - 1 + (b == 1)));
+    if (kind == 2 && b == 1) end = range(0, 2) * ub + 16 * m;
+    if (end <= 16ull * d.block) end += ub;
+    d.bytes = uint32_t(end - 16ull * d.block);
   }
 
   // Inputs of one cycle
@@ -887,6 +987,12 @@ class Bench {
         if (cause == kRefuseNone) {
           accept_cycle_[desc_.ctx] = cycle_;
           const uint32_t blocks = model_->io(desc_.ctx).unit_bytes / 16;
+          const Io& io = model_->io(desc_.ctx);
+          if (io.steal) {
+            const uint32_t ub = io.unit_bytes;
+            cover_[kCovStartAtHeld] += desc_.block + 1 == ub / 16;
+            cover_[kCovStartMidEndTail] += desc_.block != 0 && (16ull * desc_.block + desc_.bytes) % ub == 0;
+          }
           if (!model_->io(desc_.ctx).failed && desc_.block != 0) {
             cover_[kCovJumpStart]++;
             cover_[kCovJumpLastBlock] += desc_.block + 1 == blocks;
@@ -984,11 +1090,15 @@ class Bench {
         got.open_bytes = unsigned(field(w, kSeg, b, 3));
         got.seg_bytes = unsigned(field(w, kSeg, b, 4));
         got.flush = field(w, kSeg, b, 5);
-        got.unit_begin = field(w, kSeg, b, 6);
-        got.tq_pop = field(w, kSeg, b, 7);
-        got.unit = field(w, kSeg, b, 8);
-        got.fail = field(w, kSeg, b, 9);
-        got.idle = field(w, kSeg, b, 10);
+        got.hold = field(w, kSeg, b, 6);
+        got.tail = field(w, kSeg, b, 7);
+        got.out_last = field(w, kSeg, b, 8);
+        got.last_piece = field(w, kSeg, b, 9);
+        got.unit_begin = field(w, kSeg, b, 10);
+        got.tq_pop = field(w, kSeg, b, 11);
+        got.unit = field(w, kSeg, b, 12);
+        got.fail = field(w, kSeg, b, 13);
+        got.idle = field(w, kSeg, b, 14);
         if (exp.seg[d].empty()) fail(fmt("dir %d unexpected %s", d, show(got).c_str()));
         const Seg& want = exp.seg[d].front();
         if (!(got == want)) {
@@ -1005,6 +1115,20 @@ class Bench {
         cover_[kCovJumpUnitEnd] += want.jump_unit_end;
         cover_[kCovWrapTail] += got.fail && !got.chunk_first && got.unit == kMaxUnit;
         cover_[kCovNoEgHeader] += got.chunk_first && want.eg_index < 0;
+        cover_[kCovHold] += got.hold;
+        cover_[kCovTailSeg] += got.tail;
+        cover_[kCovHoldAndTail] += got.hold && got.tail;
+        cover_[kCovTailOwnChunk] += got.chunk_first && got.chunk_last && got.tail && !got.hold &&
+                                    got.open_bytes == 0;
+        cover_[kCovTailSplit] += got.chunk_first && got.tail && !got.hold && got.open_bytes != 0;
+        cover_[kCovChunkEndsAtHeld] += got.chunk_last && got.hold && !got.tail &&
+                                       (got.open_bytes + got.seg_bytes) % 16 == 0;
+        cover_[kCovHeldOnlyLast] += got.out_last && !got.chunk_last && !want.ends_io &&
+                                    exp.seg[d].size() > 1 && exp.seg[d][1].hold &&
+                                    exp.seg[d][1].chunk_last;
+        cover_[kCovCarryOnly] += got.chunk_last && !got.last_piece;
+        cover_[kCovOverrunHeld] += got.tail && got.fail && got.chunk_first && !got.chunk_last;
+        if (got.tail && !got.fail && got.ctx < num_ctx_) tails_seen_ |= 1u << (model_->io(got.ctx).unit_bytes % 16);
         if (want.eg_index >= 0 && eg_seen_[d] <= want.eg_index) {
           fail(fmt("dir %d first segment of ctx %u before its egress header", d, got.ctx));
         }
@@ -1042,6 +1166,7 @@ class Bench {
         checks_++;
         static const std::pair<unsigned, Cover> kErrCover[] = {
             {kErrNsDisabled, kCovErrNsDisabled}, {kErrBlockRange, kCovErrBlockRange},
+            {kErrStealSplit, kCovErrStealSplit},
             {kErrUnitRange, kCovErrUnitRange},   {kErrUnaligned, kCovErrUnaligned},
             {kErrIdleChunk, kCovErrIdleChunk},
             {kErrWrongDir, kCovErrWrongDir},     {kErrOverrun, kCovErrOverrun},
@@ -1155,8 +1280,10 @@ class Bench {
       dir_last_[d] = -1;
     }
     bool did_reset = false;
-    const NsEntry saved = table_[ph.jump_ns];
+    NsEntry saved_table[32];
+    std::copy(table_, table_ + 32, saved_table);
     if (ph.jump_count > 0) table_[ph.jump_ns].unit_bytes = 1u << 24;
+    for (auto& size : ph.unit_sizes) table_[size.first].unit_bytes = size.second;
     while (!drained()) {
       step();
       if (ph.reset_midway && !did_reset && descs_left_ < ph.descriptors / 2) {
@@ -1166,7 +1293,7 @@ class Bench {
       }
       if (cycle_ - start > 4000000) fail("phase " + ph.name + " did not drain");
     }
-    table_[ph.jump_ns] = saved;
+    std::copy(saved_table, saved_table + 32, table_);
     long segs = segs_seen_ - segs_start;
     std::printf("phase %-12s %8ld cycles %8ld segments", ph.name.c_str(), cycle_ - start, segs);
     for (int d = 0; d < 2 && ph.measure; d++) {

@@ -28,13 +28,17 @@ constexpr int kNumCtx = INGRESS_TB_NUM_CTX;
 constexpr int kCtxIds = 256;
 constexpr int kMaxChunkBytes = 4096;
 constexpr int kErrFraming = 10;
-constexpr int kPieceW = 134;
+constexpr int kPieceW = 137;
 constexpr uint64_t kWatchdogCycles = 5000;
 
 // Packed field positions, LSB first
 namespace seg_f {
-constexpr int kIdle = 0, kFail = 1, kUnit = 2, kTqPop = 66, kUnitBegin = 67, kFlush = 68,
-              kSegBytes = 69, kOpen = 82, kChunkLast = 86, kChunkFirst = 87, kCtx = 88;
+constexpr int kIdle = 0, kFail = 1, kUnit = 2, kTqPop = 66, kUnitBegin = 67, kLastPiece = 68,
+              kOutLast = 69, kTail = 70, kHold = 71, kFlush = 72, kSegBytes = 73, kOpen = 86,
+              kChunkLast = 90, kChunkFirst = 91, kCtx = 92;
+}
+namespace piece_f {
+constexpr int kOutLast = 0, kTail = 1, kHold = 2, kFail = 3, kBytes = 4, kData = 9;
 }
 namespace grp_f {
 constexpr int kIdle = 0, kFail = 1, kUnit = 2, kTqPop = 66, kUnitBegin = 67, kChunkLast = 68,
@@ -99,6 +103,10 @@ struct Segment {
   int open = 0;
   int seg_bytes = 0;
   bool flush = false;
+  bool hold = false;
+  bool tail = false;
+  bool out_last = false;
+  bool last_piece = false;
   bool unit_begin = false;
   bool tq_pop = false;
   uint64_t unit = 0;
@@ -116,6 +124,9 @@ struct Piece {
   bool seg_first = false;
   bool chunk_first = false;
   bool chunk_last = false;
+  bool hold = false;
+  bool tail = false;
+  bool out_last = false;
   Segment seg;
 };
 
@@ -160,6 +171,8 @@ class Harness {
   std::deque<Segment> segments_;
   bool seg_presenting_ = false;
   std::vector<std::vector<StreamByte>> carry_ = std::vector<std::vector<StreamByte>>(kCtxIds);
+  // A held block waits for its tail before the context's next unit begins
+  std::vector<bool> held_ = std::vector<bool>(kCtxIds, false);
   uint64_t next_seg_id_ = 1;
 
   // Expected outputs
@@ -186,6 +199,10 @@ class Harness {
   uint64_t failed_pieces_ = 0;
   uint64_t short_pieces_ = 0;
   uint64_t held_cycles_ = 0;
+  uint64_t hold_pieces_ = 0;
+  uint64_t tail_pieces_ = 0;
+  uint64_t out_last_pieces_ = 0;
+  uint64_t carry_only_segments_ = 0;
 
   uint64_t rand(uint64_t bound) { return bound ? rng_() % bound : 0; }
   bool coin(int percent) { return static_cast<int>(rng_() % 100) < percent; }
@@ -251,6 +268,7 @@ inline void Harness::reset(int cycles) {
   pieces_.clear();
   errors_.clear();
   for (auto& bytes : carry_) bytes.clear();
+  std::fill(held_.begin(), held_.end(), false);
   hdr_held_ = false;
   out_held_ = false;
   top_.s_tvalid = 0;
@@ -368,8 +386,10 @@ inline void Harness::plan_chunk(const Chunk& chunk) {
   }
   int total = static_cast<int>(stream.size());
 
-  // Cut the stream into segments of (length, flush)
+  // Cut the stream into segments of (length, flush). A flushed short piece
+  // is a unit's tail in about half the segments.
   std::vector<std::pair<int, bool>> cuts;
+  std::vector<bool> tails;
   int pos = 0;
   while (pos < total) {
     int rest = total - pos;
@@ -390,16 +410,51 @@ inline void Harness::plan_chunk(const Chunk& chunk) {
       flush = false;
     }
     if (pos + len == total) flush = !opt_.simple_plan && coin(15);
+    int seg_rem = len % 16;
     cuts.push_back({len, flush});
+    tails.push_back(!idle && flush && seg_rem != 0 && coin(50));
     pos += len;
   }
 
-  // A short carry-only tail is folded into the segment before it
+  // A short carry-only tail is folded into the segment before it, except
+  // after a unit's tail, where it stays a segment of its own
+  bool carry_only = false;
   while (cuts.size() > 1 && !cuts.back().second && cuts.back().first < 16) {
+    if (tails[cuts.size() - 2]) {
+      carry_only = true;
+      break;
+    }
     int len = cuts.back().first;
     cuts.pop_back();
+    tails.pop_back();
     cuts.back().first += len;
     cuts.back().second = false;
+    tails.back() = false;
+  }
+  if (carry_only) carry_only_segments_++;
+
+  // Stealing flags: a held block on some segments with a full piece, and
+  // out_last on one segment of the chunk at most
+  std::vector<bool> holds(cuts.size(), false);
+  std::vector<int> out_target(cuts.size(), -1);
+  for (size_t s = 0; s < cuts.size(); s++) {
+    int full = cuts[s].first / 16;
+    bool short_piece = cuts[s].second && cuts[s].first % 16 != 0;
+    holds[s] = !idle && full >= 1 && coin(20);
+    if (tails[s]) {
+      out_target[s] = full;
+    } else if (holds[s]) {
+      out_target[s] = full >= 2 ? full - 2 : -1;
+    } else if (full + (short_piece ? 1 : 0) > 0) {
+      out_target[s] = full + (short_piece ? 1 : 0) - 1;
+    }
+  }
+  int out_seg = -1;
+  if (!idle) {
+    for (size_t s = cuts.size(); s-- > 0;) {
+      if (out_target[s] >= 0 && (out_seg < 0 || coin(20))) out_seg = static_cast<int>(s);
+      if (out_seg >= 0 && coin(60)) break;
+    }
   }
 
   pos = 0;
@@ -421,7 +476,16 @@ inline void Harness::plan_chunk(const Chunk& chunk) {
     seg.open = first ? open : 0;
     seg.seg_bytes = len - seg.open;
     seg.flush = flush;
-    seg.unit_begin = emitted != 0 && coin(50);
+    seg.hold = holds[s];
+    seg.tail = tails[s];
+    seg.out_last = static_cast<int>(s) == out_seg;
+    seg.last_piece = carry_only ? s + 2 == cuts.size() : last;
+    seg.unit_begin = emitted != 0 && !(held_[ctx] && !idle) && coin(50);
+    if (!idle && seg.tail) {
+      held_[ctx] = false;
+    } else if (!idle && seg.hold) {
+      held_[ctx] = true;
+    }
     seg.tq_pop = emitted != 0 && coin(50);
     seg.unit = rng_();
     seg.fail = !opt_.simple_plan && coin(10);
@@ -445,6 +509,12 @@ inline void Harness::plan_chunk(const Chunk& chunk) {
       piece.chunk_first = chunk_first_piece;
       chunk_first_piece = false;
       piece.seg = seg;
+      piece.hold = seg.hold && p == full - 1;
+      piece.tail = seg.tail && p == full;
+      piece.out_last = seg.out_last && p == out_target[s];
+      hold_pieces_ += piece.hold;
+      tail_pieces_ += piece.tail;
+      out_last_pieces_ += piece.out_last;
       if (open != 0 && pos + 16 * p < open) carried_pieces_++;
       if (piece.fail) failed_pieces_++;
       if (piece.bytes < 16) short_pieces_++;
@@ -501,11 +571,23 @@ inline void Harness::check_group() {
     Piece expect = pieces_.front();
     pieces_.pop_front();
     int base = lane * kPieceW;
-    bool fail_bit = get_bits(lanes, base, 1);
-    int bytes = static_cast<int>(get_bits(lanes, base + 1, 5));
+    bool fail_bit = get_bits(lanes, base + piece_f::kFail, 1);
+    int bytes = static_cast<int>(get_bits(lanes, base + piece_f::kBytes, 5));
+    bool hold = get_bits(lanes, base + piece_f::kHold, 1);
+    bool tail = get_bits(lanes, base + piece_f::kTail, 1);
+    bool out_last = get_bits(lanes, base + piece_f::kOutLast, 1);
+    if (hold != expect.hold || tail != expect.tail || out_last != expect.out_last) {
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "chunk %llu lane %d piece hold %d tail %d out_last %d, expected %d %d %d",
+                    static_cast<unsigned long long>(expect.chunk_id), lane, hold, tail, out_last,
+                    expect.hold, expect.tail, expect.out_last);
+      fail(text);
+      return;
+    }
     bool data_ok = true;
     for (int i = 0; i < 16; i++) {
-      uint8_t value = static_cast<uint8_t>(get_bits(lanes, base + 6 + 8 * i, 8));
+      uint8_t value = static_cast<uint8_t>(get_bits(lanes, base + piece_f::kData + 8 * i, 8));
       uint8_t want = (i < expect.bytes) ? expect.data[i] : 0;
       if (value != want) data_ok = false;
     }
@@ -593,13 +675,17 @@ inline bool Harness::step() {
     set_bits(seg_words, seg_f::kTqPop, 1, seg.tq_pop);
     set_bits(seg_words, seg_f::kUnitBegin, 1, seg.unit_begin);
     set_bits(seg_words, seg_f::kFlush, 1, seg.flush);
+    set_bits(seg_words, seg_f::kHold, 1, seg.hold);
+    set_bits(seg_words, seg_f::kTail, 1, seg.tail);
+    set_bits(seg_words, seg_f::kOutLast, 1, seg.out_last);
+    set_bits(seg_words, seg_f::kLastPiece, 1, seg.last_piece);
     set_bits(seg_words, seg_f::kSegBytes, 13, seg.seg_bytes);
     set_bits(seg_words, seg_f::kOpen, 4, seg.open);
     set_bits(seg_words, seg_f::kChunkLast, 1, seg.chunk_last);
     set_bits(seg_words, seg_f::kChunkFirst, 1, seg.chunk_first);
     set_bits(seg_words, seg_f::kCtx, 8, seg.ctx);
   } else {
-    for (int w = 0; w < 3; w++) seg_words[w] = static_cast<uint32_t>(rng_());
+    for (int w = 0; w < 4; w++) seg_words[w] = static_cast<uint32_t>(rng_());
   }
 
   // Sequencer
@@ -774,6 +860,7 @@ inline int Harness::phase_throughput(int chunk_bytes, int unit_bytes, double flo
   groups_out_ = 0;
   pieces_out_ = 0;
   for (auto& bytes : carry_) bytes.clear();
+  std::fill(held_.begin(), held_.end(), false);
   for (int i = 0; i < 200; i++) add_chunk(static_cast<int>(rand(kNumCtx)), chunk_bytes, Framing::kNormal);
   if (!drain(200000)) return 1;
   double cycles = static_cast<double>(last_out_cycle_ - first_out_cycle_ + 1);
@@ -913,7 +1000,8 @@ inline int Harness::run() {
   if (!run_phase("random after reset", phase_random(300, few))) return 1;
 
   if (carried_pieces_ == 0 || failed_pieces_ == 0 || short_pieces_ == 0 || held_cycles_ == 0 ||
-      framing_chunks_ == 0 || beats_after_reset_ == 0) {
+      framing_chunks_ == 0 || beats_after_reset_ == 0 || hold_pieces_ == 0 || tail_pieces_ == 0 ||
+      out_last_pieces_ == 0 || carry_only_segments_ == 0) {
     std::printf("FAIL ingress: coverage hole (carried %llu failed %llu short %llu held %llu)\n",
                 static_cast<unsigned long long>(carried_pieces_),
                 static_cast<unsigned long long>(failed_pieces_),
@@ -927,6 +1015,11 @@ inline int Harness::run() {
               static_cast<unsigned long long>(failed_pieces_),
               static_cast<unsigned long long>(short_pieces_),
               static_cast<unsigned long long>(framing_chunks_));
+  std::printf("cover: %llu held, %llu tails, %llu out_last, %llu carry-only segments\n",
+              static_cast<unsigned long long>(hold_pieces_),
+              static_cast<unsigned long long>(tail_pieces_),
+              static_cast<unsigned long long>(out_last_pieces_),
+              static_cast<unsigned long long>(carry_only_segments_));
   std::printf("PASS ingress%s (%llu checks)\n", kLanes == 2 ? "_l2" : "",
               static_cast<unsigned long long>(checks_));
   return 0;
