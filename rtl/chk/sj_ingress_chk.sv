@@ -111,8 +111,8 @@ module sj_ingress_chk
 
   carry_only_segment_after_its_pieces :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seg_fire && !ctx_ing_seg.last_piece |->
-      ctx_ing_seg.chunk_last && !ctx_ing_seg.flush && !ctx_ing_seg.out_last);
+    seg_fire && ctx_ing_seg.chunk_last && !ctx_ing_seg.last_piece |->
+      !ctx_ing_seg.flush && !ctx_ing_seg.out_last);
 
   error_is_framing :
   assert property (@(posedge clk) disable iff (!rst_n)

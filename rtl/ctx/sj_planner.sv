@@ -119,6 +119,7 @@ module sj_planner
   plan_rec_t rec_cut_q;
   logic max_cut_q;
   logic split_cut_q;
+  logic steal_cut_q;
   logic eg_nonzero_q;
 
   // Egress count of a chunk of a stealing I/O
@@ -537,7 +538,10 @@ module sj_planner
   logic prep_plus;
   logic [ChunkBytesW-1:0] eg_steal;
 
-  assign prep_needed = cut_valid_q && first_cut_q && mode == ModeCut && steal;
+  // Taken from a flop so that push_ready does not wait for the mode. Ended
+  // and overrun chunks of a stealing I/O wait for it too, which costs them
+  // two cycles and nothing else.
+  assign prep_needed = cut_valid_q && first_cut_q && steal_cut_q;
   assign prep_busy = prep_needed && prep_q != PrepDone;
 
   always_comb begin
@@ -734,6 +738,7 @@ module sj_planner
       wrap_cut_q  <= 1'b0;
       ends_cut_q  <= 1'b0;
       split_cut_q <= 1'b0;
+      steal_cut_q <= 1'b0;
       kind_cut_q  <= KindIdle;
     end else if (cut_load) begin
       cut_valid_q <= 1'b1;
@@ -741,6 +746,7 @@ module sj_planner
       wrap_cut_q  <= 1'b0;
       ends_cut_q  <= 1'b0;
       split_cut_q <= 1'b0;
+      steal_cut_q <= kind_load == KindPlan && rec_load.steal;
       kind_cut_q  <= kind_load;
     end else if (cut_done) begin
       cut_valid_q <= 1'b0;

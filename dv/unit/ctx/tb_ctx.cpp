@@ -256,6 +256,7 @@ class Bench {
         bool impossible = num_ctx_ == 256 && (i == kCovRefuseCtxId || i == kCovHighCtx);
         if (cover_[i] == 0 && !impossible) fail(std::string("case never reached: ") + kCoverName[i]);
       }
+      std::printf("shortest descriptor wait %ld cycles, %ld with a tail\n", min_wait_[0], min_wait_[1]);
       if (tails_seen_ != 0xfffeu) fail(fmt("tail lengths seen %04x, expected every one of 1 to 15", tails_seen_));
     } catch (const Failure& f) {
       std::printf("FAIL ctx: %s (cycle %ld)\n", f.what.c_str(), cycle_);
@@ -297,6 +298,9 @@ class Bench {
   long cover_[kCovCount] = {};
   long accept_cycle_[256] = {};
   unsigned tails_seen_ = 0;
+  // Shortest wait from showing a descriptor to its handshake, for whole-block
+  // unit sizes and for unit sizes with a tail
+  long min_wait_[2] = {1L << 40, 1L << 40};
   std::deque<std::pair<unsigned, long>> recent_hdr_[2];
   long dir_segs_[2] = {0, 0};
   long dir_first_[2] = {-1, -1};
@@ -975,6 +979,10 @@ class Bench {
       if (ph_->max_desc_wait && cycle_ - desc_cycle_ > ph_->max_desc_wait) {
         fail(fmt("descriptor waited %ld cycles for its handshake", cycle_ - desc_cycle_));
       }
+      const bool tailed = table_[desc_.ns & 31].unit_bytes % 16 != 0;
+      const long wait = cycle_ - desc_cycle_;
+      min_wait_[tailed] = std::min(min_wait_[tailed], wait);
+      if (wait < (tailed ? 38 : 4)) fail(fmt("descriptor handshake after %ld cycles", wait));
       unsigned cause = model_->descriptor(desc_, freed);
       if (trace_) {
         std::printf("%ld desc ctx %u ns %u unit %016" PRIx64 " block %u bytes %u -> %u\n", cycle_, desc_.ctx,

@@ -860,7 +860,6 @@ inline int Harness::phase_throughput(int chunk_bytes, int unit_bytes, double flo
   groups_out_ = 0;
   pieces_out_ = 0;
   for (auto& bytes : carry_) bytes.clear();
-  std::fill(held_.begin(), held_.end(), false);
   for (int i = 0; i < 200; i++) add_chunk(static_cast<int>(rand(kNumCtx)), chunk_bytes, Framing::kNormal);
   if (!drain(200000)) return 1;
   double cycles = static_cast<double>(last_out_cycle_ - first_out_cycle_ + 1);
