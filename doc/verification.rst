@@ -44,8 +44,12 @@ The model (``dv/model``) is told about every handshake in the order the
 ports see them. A descriptor is taken at its handshake and a chunk at its
 first beat, and the model returns the egress chunk that the chunk must
 produce. OpenSSL supplies every expected value: XTS-AES-128 and -256 over
-the whole unit, sliced to the blocks the chunk completes, and AES key wrap
-for the staging registers. Register reads are compared under a mask that
+the unit, sliced to the blocks the chunk completes, and AES key wrap for the
+staging registers. Whole blocks come from a run over the unit up to the last
+block needed. A stealing pair comes from a run over the whole unit at its
+true length when the chunk that completes the tail arrives. Blocks before a
+mid-unit start are zeros in these runs, which changes no block the I/O
+carries. Register reads are compared under a mask that
 leaves out fields whose timing the specification does not fix (busy bits,
 slot generations, which must only change when the model says so).
 
@@ -104,9 +108,9 @@ Test plan
      - results 1 to 7, the 2^36 and 2^44 limits exactly met and exceeded,
        16 MiB units
    * - descriptor checks and refusals
-     - ``errors``, ``scopes``
-     - codes 1, 2, 4, 5 and 6, the three refusal causes, ``DESC_ERR``
-       keeping the first refusal
+     - ``errors``, ``scopes``, ``cts_errors``
+     - codes 1 to 6, the three refusal causes, ``DESC_ERR`` keeping the
+       first refusal
    * - idle, wrong-direction and out-of-range chunks
      - ``errors``
      - codes 7 and 8, ``GLOBAL_ERR``, the running I/O continuing
@@ -158,12 +162,51 @@ Test plan
      - ``model_selftest``
      - IEEE 1619 XTS-AES-128 vector 2, RFC 3394 section 4.6, a second XTS
        built from AES-ECB, commit checks, error accounting
+   * - reference model with stealing
+     - ``model_selftest_stealing``
+     - IEEE 1619 vectors 15 and 18, 120 I/Os against a stealing XTS built
+       from AES-ECB with random unit sizes, chunks and starting blocks, the
+       520-byte examples of the egress byte count, codes 2, 3 and 5, pair
+       failures, commit of unit sizes that are not a multiple of 16
+   * - units with a tail
+     - ``cts_units``
+     - units of 17, 31, 520, 4095 and 4097 bytes, both key sizes and
+       directions, random chunks, each tail in its own chunk, each tail
+       with the next unit's blocks, one unit and several units a chunk
+   * - every tail length
+     - ``cts_tails``
+     - tails of 1 to 15 bytes, a start at the held block alone and into the
+       next unit, a mid-unit start that ends at the tail, chunks of 1 to 40
+       bytes
+   * - held blocks across contexts
+     - ``cts_interleave``
+     - each tail after chunks of 63 other contexts, in the large build all
+       256 contexts waiting for a tail at once, 120 random tailed I/Os on 64
+       contexts with mid-unit starts
+   * - decryption of an encryption with stealing
+     - ``cts_roundtrip``
+     - 30 I/Os of 520-, 4095- and 23-byte units at random N and starting
+       blocks, chunked differently for the two passes
+   * - stealing errors
+     - ``cts_errors``
+     - code 3 for a start at a tail, an end after a held block and an end
+       inside a tail, codes 2 and 5, all with the byte count of a failed
+       descriptor, a slot zeroized between a held block and its tail (13), a
+       namespace disabled there, overrun with a held block, a framing fault
+       in a tail's beat, a clean I/O on the context afterwards
+   * - egress buffer with tailed units
+     - ``cts_long_run``
+     - 300 units of 520 bytes in each direction against a slow egress, so
+       that the 80-entry egress buffer fills, then both directions idle
+   * - throughput with tails
+     - ``cts_throughput``
+     - 520-byte units in 520-byte chunks, both directions busy, figure
+       printed, no target
 
-Ciphertext stealing and abort have no test yet because the specification
-does not describe their behaviour at the ports. The large build runs a
-subset of the tests (the data tests, errors, latency and its two throughput
-tests). ``dv/known_issues.txt`` names the tests that are expected to fail
-and why, and it is empty today.
+The large build runs a subset of the tests: the data tests, errors, latency,
+its two throughput tests and every stealing test. ``dv/known_issues.txt``
+names the tests that are expected to fail and why. It lists the stealing tests for as long as the design refuses unit
+sizes that are not a multiple of 16.
 
 Assertions
 ----------
@@ -217,6 +260,13 @@ When a test and the design disagree, check this list first.
 - ``ZERO_STATUS`` done is cleared by the next zeroize command only.
 - Read-write registers hold no known value after reset until they are
   written.
+- A chunk that completes a tail and goes on into the next unit emits the
+  bytes of the pieces it completes, a tail counting as one piece of ``b``
+  bytes. The formula ``floor((open + c) / 16) * 16`` of the egress byte count
+  only holds while every piece is a whole block.
+- Every piece of a unit, not only the recombined block, fails with code 13
+  when its slot has been zeroized or loaded again since the unit's first
+  piece. The tests only give slot commands while the data has drained.
 
 Coverage
 --------

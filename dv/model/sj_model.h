@@ -24,6 +24,7 @@ enum : uint32_t {
   kErrNone = 0,
   kErrNsDisabled = 1,
   kErrBlockRange = 2,
+  kErrSplitPair = 3,
   kErrUnitRange = 4,
   kErrUnaligned = 5,
   kErrJumpMissing = 6,
@@ -279,28 +280,16 @@ class Model {
     c.block = d.block;
     c.left = d.bytes;
 
-    uint32_t code = kErrNone;
-    if (d.ns >= build_.num_ns || !ns_[d.ns].enable) {
-      code = kErrNsDisabled;
-    } else {
-      const NsEntry& e = ns_[d.ns];
-      if (d.block >= e.unit_bytes / kBlockBytes) {
-        code = kErrBlockRange;
-      } else if (d.unit < e.first || d.unit > e.last) {
-        code = kErrUnitRange;
-      } else if (d.bytes % kBlockBytes != 0) {
-        code = kErrUnaligned;
-      } else if (d.block != 0 && !jump_built) {
-        code = kErrJumpMissing;
-      }
-    }
+    const uint32_t code = descriptor_code(d);
     if (code != kErrNone) {
       c.failed = true;
+      c.desc_failed = true;
       record_error(d.ctx, code);
     } else {
       const NsEntry& e = ns_[d.ns];
       c.epoch = e.epoch;
-      c.unit_blocks = e.unit_bytes / kBlockBytes;
+      c.full_blocks = e.unit_bytes / kBlockBytes;
+      c.tail_bytes = e.unit_bytes % kBlockBytes;
       c.first = make_tweak(c.ns, c.epoch, c.unit, false);
     }
     outcome.accepted = true;
@@ -344,8 +333,10 @@ class Model {
     }
     if (in.bytes > c.left) {
       record_error(in.ctx, kErrOverrun);
-      fill_failed(out, static_cast<uint32_t>(c.open.size()) + in.bytes, true);
+      const uint32_t held = c.held ? kBlockBytes : 0;
+      fill_failed(out, static_cast<uint32_t>(c.open.size()) + in.bytes + held, true);
       c.open.clear();
+      c.held = false;
       c.left = 0;
       c.io_done = true;
       c.failed = true;
@@ -356,17 +347,29 @@ class Model {
     buffer.insert(buffer.end(), in.data.begin(), in.data.begin() + in.bytes);
     c.left -= in.bytes;
     const bool last = c.left == 0;
-    const size_t emit = last ? buffer.size() : buffer.size() / kBlockBytes * kBlockBytes;
+    out.io_end = last;
+    if (last) c.io_done = true;
+
+    // A failed descriptor's I/O holds no block and counts 16-byte pieces of the stream
+    if (c.desc_failed) {
+      const size_t emit = last ? buffer.size() : buffer.size() / kBlockBytes * kBlockBytes;
+      fill_failed(out, static_cast<uint32_t>(emit), last);
+      c.open.assign(buffer.begin() + static_cast<long>(emit), buffer.end());
+      return out;
+    }
+
     const size_t fail_from = in.fault_beat >= 0
                                  ? c.open.size() + static_cast<size_t>(in.fault_beat) *
                                                        build_.beat_bytes
                                  : SIZE_MAX;
-    out.bytes = static_cast<uint32_t>(emit);
-    out.io_end = last;
-    out.data.assign(emit, 0);
-    out.fail.assign(emit, 0);
+    auto append = [&out](const uint8_t* data, size_t n, bool fail) {
+      for (size_t i = 0; i < n; i++) {
+        out.data.push_back(data != nullptr ? data[i] : 0);
+        out.fail.push_back(fail ? 1 : 0);
+      }
+    };
 
-    // Pieces whose output comes from one OpenSSL call over the current unit
+    // Whole blocks whose output comes from one OpenSSL call over a prefix of the current unit
     std::vector<std::pair<size_t, uint32_t>> pending;
     auto flush = [&]() {
       if (pending.empty()) return;
@@ -383,17 +386,19 @@ class Model {
       pending.clear();
     };
 
-    for (size_t start = 0; start < emit; start += kBlockBytes) {
-      const size_t end = std::min(start + kBlockBytes, emit);
+    size_t pos = 0;
+    while (true) {
+      const bool tail = c.tail_bytes != 0 && c.block == c.full_blocks;
+      const bool held = c.tail_bytes != 0 && c.block + 1 == c.full_blocks;
+      const size_t len = tail ? c.tail_bytes : kBlockBytes;
+      if (buffer.size() - pos < len) break;
+      const size_t start = pos;
+      pos += len;
+
       bool fail = c.failed;
-      if (!fail && end > fail_from) {
+      if (!fail && pos > fail_from) {
         c.failed = true;
         record_error(in.ctx, kErrFraming);
-        fail = true;
-      }
-      if (!fail && end - start != kBlockBytes) {
-        // A short piece only exists in an I/O that has already failed
-        c.failed = true;
         fail = true;
       }
       if (!fail && (c.first_piece || c.block == 0)) {
@@ -406,25 +411,50 @@ class Model {
         }
       }
       c.first_piece = false;
-      if (fail) {
-        for (size_t i = start; i < end; i++) out.fail[i] = 1;
-      } else {
-        UnitState& u = c.cur;
-        size_t at = static_cast<size_t>(c.block) * kBlockBytes;
-        if (u.in.size() < at + kBlockBytes) u.in.resize(at + kBlockBytes, 0);
-        std::memcpy(&u.in[at], &buffer[start], kBlockBytes);
-        pending.emplace_back(start, c.block);
+      // Every piece, the recombined block included, reads its slot again
+      if (!fail && !slot_still_good(c.cur)) {
+        c.failed = true;
+        record_error(in.ctx, kErrSlot);
+        fail = true;
       }
-      // Position of the next piece
-      if (end - start == kBlockBytes) {
-        c.block++;
-        if (c.block >= c.unit_blocks) {
-          flush();
-          c.block = 0;
-          if (c.unit == UINT64_MAX) c.unit_wrapped = true;
-          c.unit++;
-          c.cur = UnitState{};
+
+      UnitState& u = c.cur;
+      if (!fail) {
+        size_t at = static_cast<size_t>(c.block) * kBlockBytes;
+        if (u.in.size() < at + len) u.in.resize(at + len, 0);
+        std::memcpy(&u.in[at], &buffer[start], len);
+      }
+      if (held) {
+        c.held = true;
+      } else if (tail) {
+        // The stealing pair leaves as the held block's place, then the tail
+        const size_t unit_bytes = static_cast<size_t>(c.full_blocks) * kBlockBytes + len;
+        if (fail) {
+          append(nullptr, kBlockBytes + len, true);
+        } else {
+          Bytes result(unit_bytes);
+          if (!xts_unit(u.key256, u.key.data(), u.n, c.dir != 0, u.in.data(), result.data(),
+                        unit_bytes)) {
+            std::fprintf(stderr, "model: OpenSSL XTS failed\n");
+          }
+          append(&result[unit_bytes - kBlockBytes - len], kBlockBytes + len, false);
         }
+        c.held = false;
+      } else if (fail) {
+        append(nullptr, kBlockBytes, true);
+      } else {
+        pending.emplace_back(out.data.size(), c.block);
+        append(nullptr, kBlockBytes, false);
+      }
+
+      // Position of the next piece
+      c.block++;
+      if (c.block >= c.full_blocks + (c.tail_bytes != 0 ? 1u : 0u)) {
+        flush();
+        c.block = 0;
+        if (c.unit == UINT64_MAX) c.unit_wrapped = true;
+        c.unit++;
+        c.cur = UnitState{};
       }
     }
     flush();
@@ -432,8 +462,15 @@ class Model {
       c.failed = true;
       record_error(in.ctx, kErrFraming);
     }
-    c.open.assign(buffer.begin() + static_cast<long>(emit), buffer.end());
-    if (last) c.io_done = true;
+    c.open.assign(buffer.begin() + static_cast<long>(pos), buffer.end());
+    if (last && (!c.open.empty() || c.held)) {
+      // The descriptor checks keep a clean I/O from ending inside a piece
+      std::fprintf(stderr, "model: context %u ends its I/O inside a piece\n", in.ctx);
+      append(nullptr, c.open.size() + (c.held ? kBlockBytes : 0), true);
+      c.open.clear();
+      c.held = false;
+    }
+    out.bytes = static_cast<uint32_t>(out.data.size());
     return out;
   }
 
@@ -723,6 +760,8 @@ class Model {
     bool key256 = false;
     Bytes key;
     Bytes in;
+    uint32_t slot = 0;
+    uint32_t changes = 0;
   };
 
   struct CtxState {
@@ -730,10 +769,13 @@ class Model {
     int dir = 0;
     bool io_done = false;
     bool failed = false;
+    bool desc_failed = false;
+    bool held = false;
     bool first_piece = true;
     uint32_t ns = 0;
     uint32_t epoch = 0;
-    uint32_t unit_blocks = 1;
+    uint32_t full_blocks = 1;
+    uint32_t tail_bytes = 0;
     uint64_t unit = 0;
     bool unit_wrapped = false;
     uint32_t block = 0;
@@ -856,6 +898,32 @@ class Model {
     c.cur.n = c.unit;
     c.cur.key256 = s.key256;
     c.cur.key = s.key;
+    c.cur.slot = snap.slot;
+    c.cur.changes = snap.changes;
+    return kErrNone;
+  }
+
+  bool slot_still_good(const UnitState& u) const {
+    const Slot& s = slots_[u.slot];
+    return s.valid && !s.closing && s.changes == u.changes;
+  }
+
+  // Descriptor checks against the namespace, in the specification's order
+  uint32_t descriptor_code(const Descriptor& d) const {
+    if (d.ns >= build_.num_ns || !ns_[d.ns].enable) return kErrNsDisabled;
+    const NsEntry& e = ns_[d.ns];
+    const uint64_t unit_bytes = e.unit_bytes;
+    const uint32_t full = e.unit_bytes / kBlockBytes;
+    const bool has_tail = e.unit_bytes % kBlockBytes != 0;
+    if (d.block > full || (d.block == full && !has_tail)) return kErrBlockRange;
+    // End of the I/O measured from the start of the unit it ends in
+    const uint64_t end = (uint64_t(d.block) * kBlockBytes + d.bytes - 1) % unit_bytes + 1;
+    if (d.block == full || (end >= uint64_t(full) * kBlockBytes && end < unit_bytes)) {
+      return kErrSplitPair;
+    }
+    if (d.unit < e.first || d.unit > e.last) return kErrUnitRange;
+    if (end % kBlockBytes != 0 && end != unit_bytes) return kErrUnaligned;
+    if (d.block != 0 && !jump_built) return kErrJumpMissing;
     return kErrNone;
   }
 
@@ -872,10 +940,7 @@ class Model {
     e.unit_bytes = stage_.unit & 0x1FFFFFFu;
     e.first = static_cast<uint64_t>(stage_.range[1]) << 32 | stage_.range[0];
     e.last = static_cast<uint64_t>(stage_.range[3]) << 32 | stage_.range[2];
-    if (e.unit_bytes % kBlockBytes != 0 || e.unit_bytes < kBlockBytes ||
-        e.unit_bytes > (1u << 24)) {
-      return kCommitUnitSize;
-    }
+    if (e.unit_bytes < kBlockBytes || e.unit_bytes > (1u << 24)) return kCommitUnitSize;
     if (e.first > e.last) return kCommitRange;
     u128 reach = e.rotate ? u128(e.base) + e.modulus - 1
                           : u128(e.base) + (e.last >> e.shift) - (e.first >> e.shift);
@@ -885,7 +950,9 @@ class Model {
     u128 units_per_key = e.rotate ? (range + e.modulus - 1) / e.modulus
                                   : std::min(u128(1) << e.shift, range);
     u128 limit = u128(1) << (e.limit44 ? 44 : 36);
-    if (units_per_key * (e.unit_bytes / kBlockBytes) > limit) return kCommitLimit;
+    // A tail counts as a block
+    const u128 unit_blocks = (e.unit_bytes + kBlockBytes - 1) / kBlockBytes;
+    if (units_per_key * unit_blocks > limit) return kCommitLimit;
     e.enable = true;
     e.epoch = (ns_[ns].epoch + 1) & 0xFFFFu;
     ns_[ns] = e;

@@ -1,4 +1,7 @@
 // Self-test of the reference model against published vectors and a second XTS built from AES-ECB
+#include <algorithm>
+#include <array>
+#include <cinttypes>
 #include <cstring>
 
 #include "tb_env.h"
@@ -38,6 +41,50 @@ Bytes xts_reference(bool key256, const Bytes& key, uint64_t unit, uint32_t first
     sj::aes_block(key256, key.data(), decrypt, x, x);
     for (int i = 0; i < 16; i++) out[b + i] = x[i] ^ tweak[i];
     xts_double(tweak);
+  }
+  return out;
+}
+
+void xts_block(bool key256, const Bytes& key, bool decrypt, const uint8_t* tweak,
+               const uint8_t* in, uint8_t* out) {
+  uint8_t x[16];
+  for (int i = 0; i < 16; i++) x[i] = in[i] ^ tweak[i];
+  sj::aes_block(key256, key.data(), decrypt, x, x);
+  for (int i = 0; i < 16; i++) out[i] = x[i] ^ tweak[i];
+}
+
+// One whole unit of any length, with ciphertext stealing as IEEE 1619 defines it
+Bytes xts_stealing_reference(bool key256, const Bytes& key, uint64_t unit, bool decrypt,
+                             const Bytes& in) {
+  const size_t full = in.size() / 16;
+  const size_t tail = in.size() % 16;
+  const size_t half = key.size() / 2;
+  std::vector<std::array<uint8_t, 16>> tweaks(full + 1);
+  uint8_t t[16] = {};
+  for (int i = 0; i < 8; i++) t[i] = static_cast<uint8_t>(unit >> (8 * i));
+  sj::aes_block(key256, key.data() + half, false, t, t);
+  for (size_t j = 0; j <= full; j++) {
+    std::memcpy(tweaks[j].data(), t, 16);
+    xts_double(t);
+  }
+  Bytes out(in.size());
+  const size_t plain = tail != 0 ? full - 1 : full;
+  for (size_t j = 0; j < plain; j++) {
+    xts_block(key256, key, decrypt, tweaks[j].data(), &in[16 * j], &out[16 * j]);
+  }
+  if (tail != 0) {
+    const uint8_t* held = &in[16 * (full - 1)];
+    const uint8_t* last = &in[16 * full];
+    uint8_t first[16];
+    uint8_t joined[16];
+    // Decryption takes the two tweaks in the other order
+    const uint8_t* tweak_held = decrypt ? tweaks[full].data() : tweaks[full - 1].data();
+    const uint8_t* tweak_joined = decrypt ? tweaks[full - 1].data() : tweaks[full].data();
+    xts_block(key256, key, decrypt, tweak_held, held, first);
+    std::memcpy(joined, last, tail);
+    std::memcpy(joined + tail, first + tail, 16 - tail);
+    xts_block(key256, key, decrypt, tweak_joined, joined, &out[16 * (full - 1)]);
+    std::memcpy(&out[16 * full], first, tail);
   }
   return out;
 }
@@ -89,6 +136,11 @@ class ModelBench {
     model_.write(sj::reg::kNsCmd, 1, 0xF);
     model_.ns_command_finished();
     return (model_.read(sj::reg::kNsCmd).data >> 4) & 7;
+  }
+
+  void zeroize(uint32_t slot) {
+    model_.write(sj::reg::kSlotCmd, slot | 0x2000u, 0xF);
+    model_.zeroize_finished();
   }
 
   void disable(uint32_t ns) {
@@ -356,7 +408,271 @@ void model_selftest(Env& env) {
   }
 }
 
-const int registered = register_test("model_selftest", 1, model_selftest);
+// Units with a tail: published vectors, the model against the stealing reference, byte
+// accounting of stealing pairs and the descriptor checks of codes 2, 3 and 5
+void model_selftest_stealing(Env& env) {
+  // IEEE 1619, Annex B, XTS-AES-128 vectors 15 and 18 (17-byte and 20-byte data units)
+  {
+    Bytes key = from_hex("fffefdfcfbfaf9f8f7f6f5f4f3f2f1f0bfbebdbcbbbab9b8b7b6b5b4b3b2b1b0");
+    const char* want[] = {"6c1625db4671522d3d7599601de7ca09ed",
+                          "9d84c813f719aa2c7be3f66171c7c5c2edbf9dac"};
+    const uint32_t sizes[] = {17, 20};
+    for (int v = 0; v < 2; v++) {
+      ModelBench bench(env);
+      bench.load(0, false, key);
+      const uint64_t n = 0x123456789aull;
+      bench.commit(0, linear_ns(0, sizes[v], n, n));
+      Bytes payload(sizes[v]);
+      for (uint32_t i = 0; i < sizes[v]; i++) payload[i] = static_cast<uint8_t>(i);
+      bool failed = false;
+      Bytes got = join(bench.io(0, kEnc, 0, n, 0, payload, {sizes[v]}), &failed);
+      env.check(!failed && got == from_hex(want[v]),
+                "IEEE 1619 vector " + std::string(v == 0 ? "15" : "18") + ": " +
+                    hex(got.data(), got.size()));
+      env.check(xts_stealing_reference(false, key, n, false, payload) == from_hex(want[v]),
+                "stealing reference against the IEEE 1619 vector");
+      got = join(bench.io(1, kDec, 0, n, 0, from_hex(want[v]), {1, sizes[v] - 1}));
+      env.check(got == payload, "IEEE 1619 stealing vector decrypts");
+    }
+  }
+
+  // Random unit sizes, chunking and starting blocks against the reference
+  {
+    ModelBench bench(env);
+    Bytes key128 = env.random_key(false);
+    Bytes key256 = env.random_key(true);
+    bench.load(1, false, key128);
+    bench.load(2, true, key256);
+    const uint32_t fixed_sizes[] = {17, 31, 520, 4095, 4097, 16, 33, 47};
+    for (int round = 0; round < 120; round++) {
+      const int dir = round & 1;
+      const bool key256_used = (round >> 1) & 1;
+      uint32_t unit_bytes = round < 32 ? fixed_sizes[round / 4]
+                                       : static_cast<uint32_t>(env.chance(70) ? env.rand_range(16, 700)
+                                                                               : env.rand_range(700, 9000));
+      const uint32_t full = unit_bytes / 16;
+      const bool has_tail = unit_bytes % 16 != 0;
+      bench.disable(0);
+      bench.commit(0, linear_ns(key256_used ? 2 : 1, unit_bytes));
+      const uint32_t units = static_cast<uint32_t>(env.rand_range(1, 4));
+      const uint32_t block = env.chance(40) ? static_cast<uint32_t>(env.rand_range(0, full - 1)) : 0;
+      // Ends at a unit end, or on a block boundary that does not split a stealing pair
+      uint32_t end = unit_bytes;
+      const uint32_t last_free = has_tail ? full - 1 : full;
+      const uint32_t low = units > 1 ? 1 : block + 1;
+      if (env.chance(30) && low <= last_free) {
+        end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+      }
+      const uint32_t bytes = (units - 1) * unit_bytes + end - 16 * block;
+      const uint64_t n = env.rand_range(0, (1u << 20) - 8);
+      Bytes payload = env.random_bytes(bytes);
+      std::vector<uint32_t> chunks;
+      for (uint32_t left = bytes; left > 0;) {
+        uint32_t size = env.chance(20) ? static_cast<uint32_t>(env.rand_range(1, 20))
+                                       : env.random_chunk_size(left);
+        size = std::min(size, left);
+        chunks.push_back(size);
+        left -= size;
+      }
+      bool failed = false;
+      auto out = bench.io(5, dir, 0, n, block, payload, chunks);
+      Bytes got = join(out, &failed);
+      // The whole I/O placed in its units, with random bytes before the start
+      Bytes want;
+      Bytes units_in = env.random_bytes(16 * block);
+      units_in.insert(units_in.end(), payload.begin(), payload.end());
+      units_in.resize(static_cast<size_t>(units) * unit_bytes, 0);
+      for (uint32_t u = 0; u < units; u++) {
+        Bytes part(units_in.begin() + u * unit_bytes, units_in.begin() + (u + 1) * unit_bytes);
+        Bytes cipher = xts_stealing_reference(key256_used, key256_used ? key256 : key128, n + u,
+                                              dir == kDec, part);
+        want.insert(want.end(), cipher.begin(), cipher.end());
+      }
+      want = Bytes(want.begin() + 16 * block, want.begin() + 16 * block + bytes);
+      char text[160];
+      std::snprintf(text, sizeof(text), "stealing round %d: unit %u, %u units, block %u, %u bytes",
+                    round, unit_bytes, units, block, bytes);
+      env.check(!failed && got == want, text);
+      env.check(bench.model().ctx_error(5) == sj::kErrNone, std::string(text) + ": no error");
+      // Egress never runs ahead of ingress and the I/O's bytes all leave by its end
+      uint64_t in_total = 0;
+      uint64_t out_total = 0;
+      bool order = true;
+      for (size_t k = 0; k < out.size(); k++) {
+        in_total += chunks[k];
+        out_total += out[k].bytes;
+        order = order && out_total <= in_total && (out[k].io_end == (k + 1 == out.size()));
+      }
+      env.check(order && out_total == bytes, std::string(text) + ": byte accounting");
+    }
+  }
+
+  // Egress byte count examples of a 520-byte unit
+  {
+    ModelBench bench(env);
+    bench.load(0, false, env.random_key(false));
+    bench.commit(0, linear_ns(0, 520));
+    struct Case {
+      std::vector<uint32_t> chunks;
+      std::vector<uint32_t> egress;
+    };
+    const Case cases[] = {{{512, 8}, {496, 24}},
+                          {{500, 20}, {496, 24}},
+                          {{496, 16, 8}, {496, 0, 24}},
+                          {{1, 519}, {0, 520}},
+                          {{512, 16, 500, 6, 526}, {496, 24, 496, 0, 544}},
+                          {{530, 510}, {520, 520}}};
+    for (const Case& c : cases) {
+      uint32_t bytes = 0;
+      for (uint32_t size : c.chunks) bytes += size;
+      auto out = bench.io(1, kEnc, 0, 3, 0, env.random_bytes(bytes), c.chunks);
+      std::string seen;
+      bool match = out.size() == c.egress.size();
+      for (size_t k = 0; k < out.size(); k++) {
+        seen += " " + std::to_string(out[k].bytes);
+        match = match && out[k].bytes == c.egress[k];
+      }
+      env.check(match && out.back().io_end, "520-byte unit egress counts:" + seen);
+    }
+  }
+
+  // Descriptor checks of a 520-byte namespace, and failed I/Os that hold no block
+  {
+    ModelBench bench(env);
+    bench.load(0, false, env.random_key(false));
+    bench.commit(0, linear_ns(0, 520, 10, 20));
+    struct Case {
+      uint64_t unit;
+      uint32_t block;
+      uint32_t bytes;
+      uint32_t code;
+    };
+    const Case cases[] = {{10, 0, 520, sj::kErrNone},       {10, 31, 24, sj::kErrNone},
+                          {10, 5, 2 * 520 - 80, sj::kErrNone}, {10, 0, 496, sj::kErrNone},
+                          {10, 33, 16, sj::kErrBlockRange}, {10, 32, 8, sj::kErrSplitPair},
+                          {10, 0, 512, sj::kErrSplitPair},  {10, 0, 515, sj::kErrSplitPair},
+                          {10, 3, 988, sj::kErrSplitPair}, {30, 0, 512, sj::kErrSplitPair},
+                          {30, 0, 520, sj::kErrUnitRange},  {10, 0, 100, sj::kErrUnaligned},
+                          {10, 0, 520 + 100, sj::kErrUnaligned}};
+    uint32_t ctx = 10;
+    for (const Case& c : cases) {
+      Bytes payload = env.random_bytes(c.bytes);
+      auto out = bench.io(ctx, kEnc, 0, c.unit, c.block, payload, {7, c.bytes - 7});
+      bool failed = false;
+      join(out, &failed);
+      char text[120];
+      std::snprintf(text, sizeof(text), "520-byte descriptor N %" PRIu64 " j %u, %u bytes: code %u",
+                    c.unit, c.block, c.bytes, bench.model().ctx_error(ctx));
+      env.check(bench.model().ctx_error(ctx) == c.code && failed == (c.code != sj::kErrNone), text);
+      if (c.code != sj::kErrNone) {
+        // A failed descriptor counts 16-byte pieces of the stream and holds nothing
+        env.check(out[0].bytes == 0 && out[1].bytes == c.bytes && out[1].io_end,
+                  std::string(text) + ": byte accounting without stealing");
+      }
+      ctx++;
+    }
+  }
+
+  // Overrun with a held block, a slot zeroized between the held block and its tail, and a
+  // framing fault inside a tail
+  {
+    ModelBench bench(env);
+    bench.load(0, false, env.random_key(false));
+    bench.load(1, false, env.random_key(false));
+    bench.commit(0, linear_ns(0, 520));
+    bench.commit(1, linear_ns(1, 520));
+    auto out = bench.io(2, kDec, 0, 4, 0, env.random_bytes(520), {515});
+    sj::ChunkIn in;
+    in.dir = kDec;
+    in.ctx = 2;
+    in.bytes = 20;
+    in.data = env.random_bytes(20);
+    sj::ExpectedChunk over = bench.model().chunk(in);
+    bool all_failed = std::all_of(over.fail.begin(), over.fail.end(), [](uint8_t f) { return f != 0; });
+    env.check(out[0].bytes == 496 && over.bytes == 3 + 20 + 16 && over.io_end && all_failed &&
+                  bench.model().ctx_error(2) == sj::kErrOverrun,
+              "overrun with a held block: " + std::to_string(over.bytes) + " bytes");
+    bench.model().io_end_accepted(2);
+
+    for (int dir = 0; dir < 2; dir++) {
+      const uint32_t ctx = 3 + static_cast<uint32_t>(dir);
+      sj::Descriptor d;
+      d.ctx = ctx;
+      d.ns = 1;
+      d.dir = dir;
+      d.unit = 50;
+      d.bytes = 1040;
+      bench.model().descriptor(d);
+      in.dir = dir;
+      in.ctx = ctx;
+      in.bytes = 512;
+      in.data = env.random_bytes(512);
+      sj::ExpectedChunk first = bench.model().chunk(in);
+      bench.zeroize(1);
+      in.bytes = 528;
+      in.data = env.random_bytes(528);
+      sj::ExpectedChunk second = bench.model().chunk(in);
+      bool first_clean = std::none_of(first.fail.begin(), first.fail.end(), [](uint8_t f) { return f != 0; });
+      bool second_failed = std::all_of(second.fail.begin(), second.fail.end(), [](uint8_t f) { return f != 0; });
+      env.check(first.bytes == 496 && first_clean && second.bytes == 544 && second_failed &&
+                    bench.model().ctx_error(ctx) == sj::kErrSlot,
+                "slot zeroized between a held block and its tail fails the pair with code 13");
+      bench.model().io_end_accepted(ctx);
+      bench.load(1, false, env.random_key(false));
+    }
+
+    sj::Descriptor d;
+    d.ctx = 6;
+    d.ns = 0;
+    d.dir = kEnc;
+    d.unit = 60;
+    d.bytes = 520;
+    bench.model().descriptor(d);
+    in.dir = kEnc;
+    in.ctx = 6;
+    in.bytes = 520;
+    in.data = env.random_bytes(520);
+    in.fault_beat = static_cast<int>(512 / env.build().beat_bytes);
+    sj::ExpectedChunk framed = bench.model().chunk(in);
+    bool pair_failed = std::all_of(framed.fail.begin() + 496, framed.fail.end(),
+                                   [](uint8_t f) { return f != 0; });
+    bool before_clean = std::none_of(framed.fail.begin(), framed.fail.begin() + 496,
+                                     [](uint8_t f) { return f != 0; });
+    env.check(framed.bytes == 520 && pair_failed && before_clean &&
+                  bench.model().ctx_error(6) == sj::kErrFraming,
+              "framing fault in a tail fails the whole stealing pair");
+  }
+
+  // Commit of tailed unit sizes, a tail counting as a block against the limit
+  {
+    ModelBench bench(env);
+    sj::NsConfig c = linear_ns(0, 520);
+    for (uint32_t unit : {16u, 17u, 24u, 520u, 4095u, 4097u, (1u << 24) - 1, 1u << 24}) {
+      c.unit_bytes = unit;
+      env.check(bench.commit(0, c) == sj::kCommitOk, "commit of unit size " + std::to_string(unit));
+      bench.disable(0);
+    }
+    for (uint32_t unit : {0u, 1u, 15u, (1u << 24) + 1}) {
+      c.unit_bytes = unit;
+      env.check(bench.commit(0, c) == sj::kCommitUnitSize,
+                "commit of unit size " + std::to_string(unit) + " refused");
+    }
+    c = linear_ns(0, 17);
+    c.rotate = true;
+    c.modulus = 1;
+    c.limit44 = false;
+    c.first = 0;
+    c.last = (1ull << 35) - 1;
+    env.check(bench.commit(1, c) == sj::kCommitOk, "17-byte units, limit exactly met");
+    c.last += 1;
+    env.check(bench.commit(2, c) == sj::kCommitLimit, "17-byte units count two blocks");
+  }
+}
+
+const int registered[] = {
+    register_test("model_selftest", 1, model_selftest),
+    register_test("model_selftest_stealing", 2, model_selftest_stealing),
+};
 
 }  // namespace
 }  // namespace tb

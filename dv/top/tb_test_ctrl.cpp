@@ -114,7 +114,7 @@ void scopes(Env& env) {
   sj::NsConfig c = good;
   if (env.build().num_ns < 32) env.commit_ns(env.build().num_ns, c, sj::kCommitIndex);
   env.commit_ns(0, c, sj::kCommitEnabled);
-  for (uint32_t unit : {0u, 8u, 24u, 4104u, (1u << 24) + 16}) {
+  for (uint32_t unit : {0u, 8u, 15u, (1u << 24) + 1, (1u << 24) + 16}) {
     c.unit_bytes = unit;
     env.commit_ns(4, c, sj::kCommitUnitSize);
   }

@@ -21,6 +21,14 @@ TOP_TESTS := \
   small:throughput_small \
   small:latency \
   small:alpha_jump \
+  small:model_selftest_stealing \
+  small:cts_units \
+  small:cts_tails \
+  small:cts_interleave \
+  small:cts_roundtrip \
+  small:cts_errors \
+  small:cts_long_run \
+  small:cts_throughput \
   large:basic_enc \
   large:basic_dec \
   large:roundtrip \
@@ -30,4 +38,11 @@ TOP_TESTS := \
   large:errors \
   large:latency \
   large:throughput_large_4k \
-  large:throughput_large_512
+  large:throughput_large_512 \
+  large:cts_units \
+  large:cts_tails \
+  large:cts_interleave \
+  large:cts_roundtrip \
+  large:cts_errors \
+  large:cts_long_run \
+  large:cts_throughput

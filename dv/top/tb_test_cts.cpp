@@ -1,0 +1,530 @@
+// Ciphertext stealing tests: units with a tail, held blocks, stealing pairs and their errors
+#include <algorithm>
+#include <cinttypes>
+#include <memory>
+
+#include "tb_env.h"
+
+namespace tb {
+namespace {
+
+using sj::Descriptor;
+
+std::string format(const char* fmt, uint64_t a, uint64_t b = 0, uint64_t c = 0, uint64_t d = 0) {
+  char text[200];
+  std::snprintf(text, sizeof(text), fmt, a, b, c, d);
+  return text;
+}
+
+Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
+                     uint32_t block = 0) {
+  Descriptor d;
+  d.ctx = ctx;
+  d.dir = dir;
+  d.ns = ns;
+  d.unit = unit;
+  d.bytes = bytes;
+  d.block = block;
+  return d;
+}
+
+// Chunk sizes that cut the I/O at the given offsets and keep every chunk within 4096 bytes
+std::vector<uint32_t> cut(uint32_t bytes, std::vector<uint64_t> points) {
+  points.push_back(bytes);
+  std::sort(points.begin(), points.end());
+  std::vector<uint32_t> chunks;
+  uint64_t done = 0;
+  for (uint64_t point : points) {
+    if (point <= done || point > bytes) continue;
+    while (done < point) {
+      uint64_t size = std::min<uint64_t>(point - done, sj::kMaxChunkBytes);
+      chunks.push_back(static_cast<uint32_t>(size));
+      done += size;
+    }
+  }
+  return chunks;
+}
+
+// Offsets of an I/O where each held block ends, and with unit_ends where each unit ends too,
+// so that each tail arrives in its own chunk
+std::vector<uint64_t> held_ends(uint32_t unit_bytes, uint32_t block, uint32_t bytes,
+                                bool unit_ends) {
+  std::vector<uint64_t> points;
+  const uint64_t start = 16ull * block;
+  for (uint64_t unit_start = 0; unit_start < start + bytes; unit_start += unit_bytes) {
+    const uint64_t held_end = unit_start + unit_bytes / 16 * 16;
+    const uint64_t unit_end = unit_start + unit_bytes;
+    if (held_end > start) points.push_back(held_end - start);
+    if (unit_ends && unit_end > start) points.push_back(unit_end - start);
+  }
+  return points;
+}
+
+// A random I/O that starts at any full block of a unit and ends at a unit end, or on a block
+// boundary that does not split a stealing pair
+IoSpec random_io(Env& env, uint32_t ctx, int dir, uint32_t ns, uint32_t unit_bytes, uint64_t unit,
+                 uint32_t max_units, bool mid_start) {
+  const uint32_t full = unit_bytes / 16;
+  const bool has_tail = unit_bytes % 16 != 0;
+  const uint32_t units = static_cast<uint32_t>(env.rand_range(1, max_units));
+  const uint32_t block = mid_start ? static_cast<uint32_t>(env.rand_range(0, full - 1)) : 0;
+  uint32_t end = unit_bytes;
+  const uint32_t last_free = has_tail ? full - 1 : full;
+  const uint32_t low = units > 1 ? 1 : block + 1;
+  if (env.chance(25) && low <= last_free) end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+  const uint32_t bytes = (units - 1) * unit_bytes + end - 16 * block;
+  IoSpec io = env.make_io(ctx, dir, ns, unit, bytes,
+                          [&env](uint32_t left) { return env.random_chunk_size(left); });
+  io.block = block;
+  return io;
+}
+
+void expect_clean(Env& env, const std::vector<IoSpec>& ios) {
+  for (const IoSpec& io : ios) env.expect_ctx_error(io.ctx, sj::kErrNone);
+}
+
+// Units of 17, 31, 520, 4095 and 4097 bytes with both key sizes and both directions
+void cts_units(Env& env) {
+  env.start();
+  env.set_gap(10);
+  env.set_ready(Ready::Random, 85);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  const uint32_t sizes[] = {17, 31, 520, 4095, 4097};
+  for (uint32_t size : sizes) {
+    env.commit_ns(0, linear_ns(0, size));
+    env.commit_ns(1, linear_ns(1, size));
+    std::vector<IoSpec> ios;
+    uint32_t ctx = 0;
+    for (int dir = 0; dir < 2; dir++) {
+      for (uint32_t ns = 0; ns < 2; ns++) {
+        const uint32_t units = size < 64 ? 40 : 4;
+        // Random chunks
+        ios.push_back(env.make_io(ctx++, dir, ns, env.rand_range(0, 100000), units * size,
+                                  [&env](uint32_t left) { return env.random_chunk_size(left); }));
+        // Each tail in its own chunk
+        IoSpec io = env.make_io(ctx++, dir, ns, env.rand_range(0, 100000), 3 * size,
+                                [](uint32_t left) { return left; });
+        io.chunks = cut(io.bytes, held_ends(size, 0, io.bytes, true));
+        ios.push_back(io);
+        // Each tail with the next unit's blocks
+        io = env.make_io(ctx++, dir, ns, env.rand_range(0, 100000), 3 * size,
+                         [](uint32_t left) { return left; });
+        io.chunks = cut(io.bytes, held_ends(size, 0, io.bytes, false));
+        ios.push_back(io);
+        // One unit a chunk
+        io = env.make_io(ctx++, dir, ns, env.rand_range(0, 100000), 3 * size,
+                         [](uint32_t left) { return left; });
+        io.chunks = cut(io.bytes, {size, 2ull * size});
+        ios.push_back(io);
+        // Several units a chunk
+        io = env.make_io(ctx++, dir, ns, env.rand_range(0, 100000), 3 * size,
+                         [](uint32_t left) { return left; });
+        io.chunks = cut(io.bytes, {});
+        ios.push_back(io);
+      }
+    }
+    env.post_interleaved(ios, 8);
+    env.drain();
+    expect_clean(env, ios);
+    env.disable_ns(0);
+    env.disable_ns(1);
+    env.note(format("unit of %" PRIu64 " bytes: %" PRIu64 " I/Os", size, ios.size()));
+  }
+  env.check_status_regs();
+}
+
+// Every tail length, a start at the last full block and mid-unit starts that end at the tail
+void cts_tails(Env& env) {
+  env.start();
+  env.set_gap(10);
+  env.set_ready(Ready::Random, 85);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  for (uint32_t tail = 1; tail <= 15; tail++) {
+    const uint32_t full = static_cast<uint32_t>(tail < 4 ? tail : env.rand_range(2, 80));
+    const uint32_t size = 16 * full + tail;
+    const uint32_t slot = tail % 2;
+    env.commit_ns(0, linear_ns(slot, size));
+    std::vector<IoSpec> ios;
+    uint32_t ctx = 0;
+    for (int dir = 0; dir < 2; dir++) {
+      // Two units, each tail in its own chunk
+      IoSpec io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), 2 * size,
+                              [](uint32_t left) { return left; });
+      io.chunks = cut(io.bytes, held_ends(size, 0, io.bytes, true));
+      ios.push_back(io);
+      // A start at the held block, alone and running on into the next unit
+      for (uint32_t units = 1; units <= 2; units++) {
+        io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), 16 + tail + (units - 1) * size,
+                         [&env](uint32_t left) { return env.random_chunk_size(left); });
+        io.block = full - 1;
+        ios.push_back(io);
+      }
+      // A mid-unit start whose I/O ends at the tail
+      if (full > 2) {
+        uint32_t block = static_cast<uint32_t>(env.rand_range(1, full - 2));
+        io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), size - 16 * block,
+                         [&env](uint32_t left) { return env.random_chunk_size(left); });
+        io.block = block;
+        ios.push_back(io);
+      }
+      // Random chunks that may end anywhere, the tail split over two chunks among them
+      io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), 5 * size,
+                       [&env](uint32_t left) { return std::min<uint32_t>(left, env.rand_range(1, 40)); });
+      ios.push_back(io);
+    }
+    env.post_interleaved(ios, 4);
+    env.drain();
+    expect_clean(env, ios);
+    env.disable_ns(0);
+  }
+  env.check_status_regs();
+}
+
+// Contexts that each hold a block and wait for their tail while every other context sends a
+// chunk, then all finish
+void waiting_tails(Env& env, uint32_t contexts, int dir) {
+  const uint32_t sizes[] = {520, 31, 4097};
+  std::vector<Bytes> payload(contexts);
+  std::vector<uint32_t> sent(contexts);
+  std::vector<uint32_t> bytes(contexts);
+  for (uint32_t ctx = 0; ctx < contexts; ctx++) {
+    const uint32_t ns = ctx % 3;
+    const uint32_t size = sizes[ns];
+    const uint32_t held_end = size / 16 * 16;
+    bytes[ctx] = 2 * size;
+    payload[ctx] = env.random_bytes(bytes[ctx]);
+    int64_t id = env.post_desc(make_desc(ctx, dir, ns, env.rand_range(0, 100000), bytes[ctx]));
+    // Stop at the end of the held block, inside the tail, or inside the held block
+    int kind = static_cast<int>(ctx / 3 % 3);
+    uint32_t first = kind == 0   ? held_end
+                     : kind == 1 ? held_end + static_cast<uint32_t>(env.rand_range(0, size - held_end - 1))
+                                 : held_end - static_cast<uint32_t>(env.rand_range(1, 15));
+    first = std::min(first, sj::kMaxChunkBytes);
+    env.post_chunk(dir, ctx, Bytes(payload[ctx].begin(), payload[ctx].begin() + first), id);
+    sent[ctx] = first;
+  }
+  for (uint32_t ctx = 0; ctx < contexts; ctx++) {
+    while (sent[ctx] < bytes[ctx]) {
+      uint32_t size = std::min(bytes[ctx] - sent[ctx], sj::kMaxChunkBytes);
+      env.post_chunk(dir, ctx, Bytes(payload[ctx].begin() + sent[ctx],
+                                     payload[ctx].begin() + sent[ctx] + size));
+      sent[ctx] += size;
+    }
+  }
+  env.drain(2000000);
+  for (uint32_t ctx = 0; ctx < contexts; ctx++) env.expect_ctx_error(ctx, sj::kErrNone);
+}
+
+void cts_interleave(Env& env) {
+  env.start();
+  env.set_gap(5);
+  env.set_ready(Ready::Bursty);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.load_key(2, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 520));
+  env.commit_ns(1, linear_ns(1, 31));
+  env.commit_ns(2, linear_ns(2, 4097));
+  // Each tail arrives after chunks of 63 other contexts
+  for (int dir = 0; dir < 2; dir++) waiting_tails(env, 64, dir);
+  // Every context of the large build waits for its tail at once
+  if (env.build().num_ctx > 64) {
+    for (int dir = 0; dir < 2; dir++) waiting_tails(env, env.build().num_ctx, dir);
+  }
+
+  // Random tailed I/Os over many contexts, both directions at once
+  std::vector<IoSpec> ios;
+  const uint32_t contexts = std::min<uint32_t>(64, env.build().num_ctx);
+  const uint32_t sizes[] = {520, 31, 4097};
+  for (uint32_t i = 0; i < 120; i++) {
+    uint32_t ns = static_cast<uint32_t>(env.rand_range(0, 2));
+    ios.push_back(random_io(env, static_cast<uint32_t>(env.rand_range(0, contexts - 1)),
+                            env.chance(50) ? kEnc : kDec, ns, sizes[ns], env.rand_range(0, 100000),
+                            ns == 2 ? 2 : 6, env.chance(30)));
+  }
+  env.post_interleaved(ios, contexts);
+  env.drain(2000000);
+  expect_clean(env, ios);
+  env.check_status_regs();
+}
+
+// Encrypt at random offsets, decrypt the engine's own ciphertext and compare with the plaintext
+void cts_roundtrip(Env& env) {
+  env.start();
+  env.set_gap(15);
+  env.set_ready(Ready::Bursty);
+  env.load_slots(0, 8);
+  sj::NsConfig rotation;
+  rotation.rotate = true;
+  rotation.modulus = 4;
+  rotation.base = 0;
+  rotation.unit_bytes = 520;
+  rotation.first = env.rand_range(0, UINT64_MAX >> 1);
+  rotation.last = rotation.first + (1ull << 32);
+  env.commit_ns(0, rotation);
+  sj::NsConfig linear = linear_ns(4, 4095, 1000, 1015);
+  linear.shift = 2;
+  linear.limit44 = false;
+  env.commit_ns(1, linear);
+  sj::NsConfig small = linear_ns(3, 23);
+  env.commit_ns(2, small);
+
+  const sj::NsConfig* configs[] = {&rotation, &linear, &small};
+  std::vector<IoSpec> writes;
+  for (uint32_t i = 0; i < 30; i++) {
+    const uint32_t ns = i % 3;
+    const sj::NsConfig& cfg = *configs[ns];
+    const uint32_t max_units = ns == 0 ? 12 : ns == 1 ? 3 : 40;
+    IoSpec io = random_io(env, i, kEnc, ns, cfg.unit_bytes, 0, max_units, env.chance(60));
+    io.unit = env.rand_range(cfg.first, cfg.last - max_units);
+    writes.push_back(io);
+  }
+  env.set_capture(true);
+  env.post_interleaved(writes, 8);
+  env.drain();
+
+  std::vector<IoSpec> reads;
+  for (const IoSpec& w : writes) {
+    IoSpec r = w;
+    r.dir = kDec;
+    r.payload = env.captured(kEnc, w.ctx);
+    env.check(r.payload.size() == w.bytes, "captured ciphertext length");
+    r.chunks.clear();
+    for (uint32_t left = r.bytes; left > 0;) {
+      uint32_t size = env.random_chunk_size(left);
+      r.chunks.push_back(size);
+      left -= size;
+    }
+    reads.push_back(r);
+  }
+  env.post_interleaved(reads, 8);
+  env.drain();
+  for (const IoSpec& w : writes) {
+    env.check(env.captured(kDec, w.ctx) == w.payload,
+              format("decryption of context %" PRIu64 " (N %" PRIu64 ", block %" PRIu64
+                     ", %" PRIu64 " bytes) returns the plaintext",
+                     w.ctx, w.unit, w.block, w.bytes));
+  }
+  expect_clean(env, writes);
+  env.check_status_regs();
+}
+
+// Descriptor codes 2, 3 and 5, failed pairs, overrun with a held block
+void cts_errors(Env& env) {
+  env.start();
+  env.set_gap(10);
+  env.set_ready(Ready::Random, 80);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 520));
+  env.commit_ns(1, linear_ns(1, 520));
+  env.commit_ns(2, linear_ns(0, 31));
+  auto sizer = [&env](uint32_t left) { return env.random_chunk_size(left); };
+
+  // Failed descriptors hold no block and count 16-byte pieces of the stream
+  struct FailCase {
+    uint32_t ns;
+    uint32_t block;
+    uint32_t bytes;
+    std::vector<uint32_t> chunks;
+    uint32_t code;
+  };
+  const std::vector<FailCase> fail_cases = {
+      {0, 32, 8, {8}, sj::kErrSplitPair},              // start at a tail
+      {0, 32, 528, {3, 525}, sj::kErrSplitPair},       // start at a tail, into the next unit
+      {0, 0, 512, {512}, sj::kErrSplitPair},           // end right after the held block
+      {0, 0, 1032, {512, 520}, sj::kErrSplitPair},     // the same one unit later
+      {0, 0, 515, {500, 15}, sj::kErrSplitPair},       // end inside the tail
+      {0, 20, 512 - 320 + 4, {196}, sj::kErrSplitPair},  // mid-unit start, end inside the tail
+      {2, 1, 13, {13}, sj::kErrSplitPair},             // 31-byte unit, start at its tail
+      {2, 0, 16, {16}, sj::kErrSplitPair},             // 31-byte unit, end after its held block
+      {0, 33, 16, {16}, sj::kErrBlockRange},
+      {2, 2, 16, {16}, sj::kErrBlockRange},
+      {0, 0, 100, {7, 93}, sj::kErrUnaligned},
+      {0, 0, 520 + 100, {516, 104}, sj::kErrUnaligned},
+      {0, 5, 520 - 80 + 17, {400, 57}, sj::kErrUnaligned},
+  };
+  uint32_t ctx = 1;
+  for (int dir = 0; dir < 2; dir++) {
+    for (const FailCase& f : fail_cases) {
+      IoSpec io = env.make_io(ctx, dir, f.ns, env.rand_range(0, 100000), f.bytes, sizer);
+      io.block = f.block;
+      io.chunks = f.chunks;
+      env.post_io(io);
+      env.drain();
+      env.expect_ctx_error(ctx, f.code);
+      ctx++;
+    }
+  }
+  env.check_status_regs();
+  env.clear_errors();
+
+  for (int dir = 0; dir < 2; dir++) {
+    // A slot zeroized between a held block and its tail fails the pair and the rest of the I/O
+    const uint32_t base = 40 + 8 * static_cast<uint32_t>(dir);
+    int64_t id = env.post_desc(make_desc(base, dir, 1, 300, 2 * 520));
+    env.post_chunk(dir, base, env.random_bytes(512), id);
+    env.drain();
+    env.zeroize(1);
+    env.post_chunk(dir, base, env.random_bytes(8 + 520));
+    env.drain();
+    env.expect_ctx_error(base, sj::kErrSlot);
+    env.load_key(1, true, env.random_key(true));
+    // The same context runs clean afterwards, so no block was left held
+    env.post_io(env.make_io(base, dir, 1, 301, 3 * 520, sizer));
+    env.drain();
+    env.clear_errors();
+
+    // Namespace disabled between a held block and its tail: the started unit finishes with
+    // its key, and the next unit's tweak is made from the disabled entry
+    id = env.post_desc(make_desc(base + 1, dir, 0, 400, 2 * 520));
+    env.post_chunk(dir, base + 1, env.random_bytes(512), id);
+    env.drain();
+    env.disable_ns(0);
+    env.post_chunk(dir, base + 1, env.random_bytes(8 + 520));
+    env.drain();
+    env.expect_ctx_error(base + 1, sj::kErrNsDisabled);
+    env.commit_ns(0, linear_ns(0, 520));
+    env.clear_errors();
+
+    // Overrun with a held block, with and without open bytes
+    id = env.post_desc(make_desc(base + 2, dir, 0, 500, 520));
+    env.post_chunk(dir, base + 2, env.random_bytes(512), id);
+    env.post_chunk(dir, base + 2, env.random_bytes(20));
+    env.drain();
+    env.expect_ctx_error(base + 2, sj::kErrOverrun);
+    id = env.post_desc(make_desc(base + 3, dir, 2, 500, 2 * 31));
+    env.post_chunk(dir, base + 3, env.random_bytes(31 + 19), id);
+    env.post_chunk(dir, base + 3, env.random_bytes(300));
+    env.drain();
+    env.expect_ctx_error(base + 3, sj::kErrOverrun);
+    env.post_io(env.make_io(base + 2, dir, 0, 501, 2 * 520, sizer));
+    env.post_io(env.make_io(base + 3, dir, 2, 501, 5 * 31, sizer));
+    env.drain();
+    env.expect_ctx_error(base + 2, sj::kErrOverrun);
+    env.clear_errors();
+
+    // Framing fault in the beat that carries a tail fails the whole pair
+    id = env.post_desc(make_desc(base + 4, dir, 0, 600, 2 * 520));
+    ChunkTx chunk = env.make_chunk(dir, base + 4, env.random_bytes(520));
+    const size_t tail_beat = 512 / kBeatBytes;
+    chunk.beats[tail_beat].ctx ^= 1;
+    chunk.in.fault_beat = static_cast<int>(tail_beat);
+    chunk.wait_desc = id;
+    env.post_chunk_tx(dir, std::move(chunk));
+    env.post_chunk(dir, base + 4, env.random_bytes(520));
+    env.drain();
+    env.expect_ctx_error(base + 4, sj::kErrFraming);
+    env.clear_errors();
+  }
+  env.check_status_regs();
+}
+
+// 300 units of 520 bytes per direction against a slow egress, then the directions go idle
+void cts_long_run(Env& env) {
+  env.start();
+  env.set_gap(2);
+  env.set_ready(Ready::Random, 40);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 520));
+  env.commit_ns(1, linear_ns(1, 520));
+  const uint32_t units = 300;
+  IoSpec write = env.make_io(1, kEnc, 0, 1000, units * 520,
+                             [&env](uint32_t left) { return env.random_chunk_size(left); });
+  IoSpec read = env.make_io(2, kDec, 1, 2000, units * 520, [](uint32_t left) { return left; });
+  read.chunks = cut(read.bytes, held_ends(520, 0, read.bytes, false));
+  env.post_io(write);
+  env.post_io(read);
+  env.drain(4000000);
+  env.run(2000);
+  env.set_ready(Ready::Bursty);
+  IoSpec again = env.make_io(3, kEnc, 1, 3000, units * 520, [](uint32_t left) { return std::min(left, 520u); });
+  env.post_io(again);
+  env.drain(4000000);
+  env.run(2000);
+  env.expect_ctx_error(1, sj::kErrNone);
+  env.expect_ctx_error(2, sj::kErrNone);
+  env.expect_ctx_error(3, sj::kErrNone);
+  env.check_status_regs();
+}
+
+// Egress bytes per cycle with 520-byte units in 520-byte chunks, both directions busy
+void cts_throughput(Env& env) {
+  const uint32_t contexts = env.build().lanes > 1 ? 64 : 32;
+  const uint32_t unit_bytes = 520;
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Always);
+  env.set_capture(true);
+  env.load_slots(0, 8);
+  sj::NsConfig cfg;
+  cfg.rotate = true;
+  cfg.modulus = 8;
+  cfg.base = 0;
+  cfg.unit_bytes = unit_bytes;
+  cfg.first = 0;
+  cfg.last = 1ull << 26;
+  env.commit_ns(0, cfg);
+
+  const uint64_t bytes_per_dir = 24000ull * kBeatBytes;
+  const uint32_t io_bytes = 8 * unit_bytes;
+  const uint64_t ios_per_dir = bytes_per_dir / io_bytes;
+  std::vector<IoSpec> ios;
+  for (uint64_t i = 0; i < 2 * ios_per_dir; i++) {
+    int dir = static_cast<int>(i % 2);
+    uint32_t ctx = static_cast<uint32_t>((i / 2) % (contexts / 2) * 2 + static_cast<uint64_t>(dir));
+    ios.push_back(env.make_io(ctx, dir, 0, env.rand_range(0, 1ull << 25), io_bytes,
+                              [unit_bytes](uint32_t left) { return std::min(unit_bytes, left); }));
+  }
+  env.post_interleaved(ios, contexts, true);
+
+  auto egress_bytes = [&env, contexts](int dir) {
+    uint64_t total = 0;
+    for (uint32_t ctx = 0; ctx < contexts; ctx++) total += env.captured(dir, ctx).size();
+    return total;
+  };
+  env.wait_until([&] { return env.egress_beats(kEnc) >= 2000 && env.egress_beats(kDec) >= 2000; },
+                 400000, "traffic to start");
+  const uint64_t t0 = env.cycle();
+  const uint64_t b0[2] = {egress_bytes(kEnc), egress_bytes(kDec)};
+  const size_t total[2] = {env.ingress_queued(kEnc), env.ingress_queued(kDec)};
+  env.wait_until([&] {
+    return env.ingress_queued(kEnc) < total[kEnc] / 10 || env.ingress_queued(kDec) < total[kDec] / 10;
+  }, 4000000, "the measurement window");
+  const uint64_t t1 = env.cycle();
+  double rate[2];
+  for (int dir = 0; dir < 2; dir++) {
+    rate[dir] = static_cast<double>(egress_bytes(dir) - b0[dir]) /
+                static_cast<double>((t1 - t0) * kBeatBytes);
+  }
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "throughput of 520-byte units over %" PRIu64 " cycles: enc %.2f%%, dec %.2f%% of "
+                "%d bits per cycle (no target)",
+                t1 - t0, 100.0 * rate[kEnc], 100.0 * rate[kDec], 8 * kBeatBytes);
+  env.note(text);
+  env.drain(4000000);
+  env.check(t1 > t0 && rate[kEnc] > 0 && rate[kDec] > 0, "throughput measured");
+  for (int dir = 0; dir < 2; dir++) {
+    uint64_t captured = egress_bytes(dir);
+    std::snprintf(text, sizeof(text), "%s egress carried %" PRIu64 " bytes of %" PRIu64,
+                  dir_name(dir), captured, ios_per_dir * io_bytes);
+    env.check(captured == ios_per_dir * io_bytes, text);
+  }
+}
+
+const int registered[] = {
+    register_test("cts_units", 301, cts_units),
+    register_test("cts_tails", 302, cts_tails),
+    register_test("cts_interleave", 303, cts_interleave),
+    register_test("cts_roundtrip", 304, cts_roundtrip),
+    register_test("cts_errors", 305, cts_errors),
+    register_test("cts_long_run", 306, cts_long_run),
+    register_test("cts_throughput", 307, cts_throughput),
+};
+
+}  // namespace
+}  // namespace tb
