@@ -182,6 +182,8 @@ class ModelBench {
   Bytes kek_;
 };
 
+bool failed_byte(uint8_t f) { return f != 0; }
+
 Bytes join(const std::vector<sj::ExpectedChunk>& chunks, bool* any_fail = nullptr) {
   Bytes all;
   bool failed = false;
@@ -447,15 +449,16 @@ void model_selftest_stealing(Env& env) {
     for (int round = 0; round < 120; round++) {
       const int dir = round & 1;
       const bool key256_used = (round >> 1) & 1;
-      uint32_t unit_bytes = round < 32 ? fixed_sizes[round / 4]
-                                       : static_cast<uint32_t>(env.chance(70) ? env.rand_range(16, 700)
-                                                                               : env.rand_range(700, 9000));
+      uint32_t unit_bytes = static_cast<uint32_t>(env.chance(70) ? env.rand_range(16, 700)
+                                                                 : env.rand_range(700, 9000));
+      if (round < 32) unit_bytes = fixed_sizes[round / 4];
       const uint32_t full = unit_bytes / 16;
       const bool has_tail = unit_bytes % 16 != 0;
       bench.disable(0);
       bench.commit(0, linear_ns(key256_used ? 2 : 1, unit_bytes));
       const uint32_t units = static_cast<uint32_t>(env.rand_range(1, 4));
-      const uint32_t block = env.chance(40) ? static_cast<uint32_t>(env.rand_range(0, full - 1)) : 0;
+      uint32_t block = 0;
+      if (env.chance(40)) block = static_cast<uint32_t>(env.rand_range(0, full - 1));
       // Ends at a unit end, or on a block boundary that does not split a stealing pair
       uint32_t end = unit_bytes;
       const uint32_t last_free = has_tail ? full - 1 : full;
@@ -588,7 +591,7 @@ void model_selftest_stealing(Env& env) {
     in.bytes = 20;
     in.data = env.random_bytes(20);
     sj::ExpectedChunk over = bench.model().chunk(in);
-    bool all_failed = std::all_of(over.fail.begin(), over.fail.end(), [](uint8_t f) { return f != 0; });
+    bool all_failed = std::all_of(over.fail.begin(), over.fail.end(), failed_byte);
     env.check(out[0].bytes == 496 && over.bytes == 3 + 20 + 16 && over.io_end && all_failed &&
                   bench.model().ctx_error(2) == sj::kErrOverrun,
               "overrun with a held block: " + std::to_string(over.bytes) + " bytes");
@@ -612,8 +615,8 @@ void model_selftest_stealing(Env& env) {
       in.bytes = 528;
       in.data = env.random_bytes(528);
       sj::ExpectedChunk second = bench.model().chunk(in);
-      bool first_clean = std::none_of(first.fail.begin(), first.fail.end(), [](uint8_t f) { return f != 0; });
-      bool second_failed = std::all_of(second.fail.begin(), second.fail.end(), [](uint8_t f) { return f != 0; });
+      bool first_clean = std::none_of(first.fail.begin(), first.fail.end(), failed_byte);
+      bool second_failed = std::all_of(second.fail.begin(), second.fail.end(), failed_byte);
       env.check(first.bytes == 496 && first_clean && second.bytes == 544 && second_failed &&
                     bench.model().ctx_error(ctx) == sj::kErrSlot,
                 "slot zeroized between a held block and its tail fails the pair with code 13");
@@ -635,9 +638,9 @@ void model_selftest_stealing(Env& env) {
     in.fault_beat = static_cast<int>(512 / env.build().beat_bytes);
     sj::ExpectedChunk framed = bench.model().chunk(in);
     bool pair_failed = std::all_of(framed.fail.begin() + 496, framed.fail.end(),
-                                   [](uint8_t f) { return f != 0; });
+                                   failed_byte);
     bool before_clean = std::none_of(framed.fail.begin(), framed.fail.begin() + 496,
-                                     [](uint8_t f) { return f != 0; });
+                                     failed_byte);
     env.check(framed.bytes == 520 && pair_failed && before_clean &&
                   bench.model().ctx_error(6) == sj::kErrFraming,
               "framing fault in a tail fails the whole stealing pair");

@@ -71,7 +71,9 @@ IoSpec random_io(Env& env, uint32_t ctx, int dir, uint32_t ns, uint32_t unit_byt
   uint32_t end = unit_bytes;
   const uint32_t last_free = has_tail ? full - 1 : full;
   const uint32_t low = units > 1 ? 1 : block + 1;
-  if (env.chance(25) && low <= last_free) end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+  if (env.chance(25) && low <= last_free) {
+    end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+  }
   const uint32_t bytes = (units - 1) * unit_bytes + end - 16 * block;
   IoSpec io = env.make_io(ctx, dir, ns, unit, bytes,
                           [&env](uint32_t left) { return env.random_chunk_size(left); });
@@ -170,8 +172,9 @@ void cts_tails(Env& env) {
         ios.push_back(io);
       }
       // Random chunks that may end anywhere, the tail split over two chunks among them
-      io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), 5 * size,
-                       [&env](uint32_t left) { return std::min<uint32_t>(left, env.rand_range(1, 40)); });
+      io = env.make_io(ctx++, dir, 0, env.rand_range(0, 100000), 5 * size, [&env](uint32_t left) {
+        return std::min<uint32_t>(left, env.rand_range(1, 40));
+      });
       ios.push_back(io);
     }
     env.post_interleaved(ios, 4);
@@ -198,8 +201,9 @@ void waiting_tails(Env& env, uint32_t contexts, int dir) {
     int64_t id = env.post_desc(make_desc(ctx, dir, ns, env.rand_range(0, 100000), bytes[ctx]));
     // Stop at the end of the held block, inside the tail, or inside the held block
     int kind = static_cast<int>(ctx / 3 % 3);
+    const uint32_t tail = size - held_end;
     uint32_t first = kind == 0   ? held_end
-                     : kind == 1 ? held_end + static_cast<uint32_t>(env.rand_range(0, size - held_end - 1))
+                     : kind == 1 ? held_end + static_cast<uint32_t>(env.rand_range(0, tail - 1))
                                  : held_end - static_cast<uint32_t>(env.rand_range(1, 15));
     first = std::min(first, sj::kMaxChunkBytes);
     env.post_chunk(dir, ctx, Bytes(payload[ctx].begin(), payload[ctx].begin() + first), id);
@@ -441,7 +445,8 @@ void cts_long_run(Env& env) {
   env.drain(4000000);
   env.run(2000);
   env.set_ready(Ready::Bursty);
-  IoSpec again = env.make_io(3, kEnc, 1, 3000, units * 520, [](uint32_t left) { return std::min(left, 520u); });
+  IoSpec again = env.make_io(3, kEnc, 1, 3000, units * 520,
+                             [](uint32_t left) { return std::min(left, 520u); });
   env.post_io(again);
   env.drain(4000000);
   env.run(2000);
@@ -492,7 +497,8 @@ void cts_throughput(Env& env) {
   const uint64_t b0[2] = {egress_bytes(kEnc), egress_bytes(kDec)};
   const size_t total[2] = {env.ingress_queued(kEnc), env.ingress_queued(kDec)};
   env.wait_until([&] {
-    return env.ingress_queued(kEnc) < total[kEnc] / 10 || env.ingress_queued(kDec) < total[kDec] / 10;
+    return env.ingress_queued(kEnc) < total[kEnc] / 10 ||
+           env.ingress_queued(kDec) < total[kDec] / 10;
   }, 4000000, "the measurement window");
   const uint64_t t1 = env.cycle();
   double rate[2];
