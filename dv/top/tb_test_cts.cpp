@@ -182,6 +182,23 @@ void cts_tails(Env& env) {
     expect_clean(env, ios);
     env.disable_ns(0);
   }
+
+  // The largest unit, 2^24 - 1 bytes, ends in a 15-byte tail at block 2^20 - 1
+  const uint32_t largest = (1u << 24) - 1;
+  env.commit_ns(0, linear_ns(1, largest));
+  std::vector<IoSpec> ios;
+  for (int dir = 0; dir < 2; dir++) {
+    for (uint32_t back = 1; back <= 3; back += 2) {
+      IoSpec io = env.make_io(static_cast<uint32_t>(dir) * 2 + back / 2, dir, 0,
+                              env.rand_range(0, 100000), 16 * back + 15,
+                              [&env](uint32_t left) { return env.random_chunk_size(left); });
+      io.block = largest / 16 - back;
+      ios.push_back(io);
+    }
+  }
+  env.post_interleaved(ios, 4);
+  env.drain();
+  expect_clean(env, ios);
   env.check_status_regs();
 }
 
