@@ -376,7 +376,8 @@ The namespace table is kept in flops. A commit runs its checks in a small
 sequential datapath that subtracts 64-bit values in two 32-bit halves and
 computes ``floor((last - first) / m)`` and ``floor(2^limit / unit blocks)``
 with two one-bit-per-cycle shift-subtract dividers, so a commit takes about
-70 cycles. Resolution is a four-stage pipeline that samples the entry in the
+70 cycles. The unit blocks are ``ceil(unit size / 16)``, registered before
+the division starts, so a 17-byte unit counts as two blocks. Resolution is a four-stage pipeline that samples the entry in the
 request cycle and compares ``N`` with the range in 32-bit halves. It reduces
 ``N mod m`` with a tree of modular adders over the constants ``2^k mod m``,
 two levels per stage, and takes the linear slot from the low byte of the two

@@ -70,9 +70,9 @@ module sj_scope_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       table_q[ns].enable |-> table_q[ns].first_unit <= table_q[ns].last_unit);
 
-    entry_unit_whole_blocks :
+    entry_unit_size :
     assert property (@(posedge clk) disable iff (!rst_n)
-      table_q[ns].enable |-> table_q[ns].unit_bytes[3:0] == '0 && table_q[ns].unit_bytes != '0);
+      table_q[ns].enable |-> table_q[ns].unit_bytes >= 16 && table_q[ns].unit_bytes <= (1 << 24));
 
     entry_rotation_slots :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -168,7 +168,9 @@ module sj_scope
   logic                             range_bad_q;
   logic                             slots_bad_q;
 
-  // Dividers: (last - first) / m and 2^limit / unit blocks
+  // Dividers: (last - first) / m and 2^limit / unit blocks, a tail counting
+  // as a block
+  logic           [UnitBlocksW-1:0] unit_blocks_q;
   logic           [      UnitW-1:0] work_q;
   logic           [       ResW-1:0] rot_rem_q;
   logic           [UnitBlocksW-1:0] limit_rem_q;
@@ -185,7 +187,6 @@ module sj_scope
   logic           [      UnitW-1:0] span_last;
   logic           [      UnitW-1:0] linear_units_m1;
   logic           [       ModW-1:0] cmd_modulus;
-  logic           [UnitBlocksW-1:0] unit_blocks;
   logic           [      StepW-1:0] bit_index;
   logic                             limit_bit;
   logic           [       ModW-1:0] rot_trial;
@@ -220,7 +221,6 @@ module sj_scope
     span_first = ~cmd_stage_q.first_unit & key_mask;
     span_last = cmd_stage_q.last_unit & key_mask;
     cmd_modulus = {1'b0, cmd_stage_q.modulus_m1} + 1'b1;
-    unit_blocks = cmd_stage_q.unit_bytes[UnitBytesW-1:4];
 
     diff_low = {1'b0, cmd_stage_q.last_unit[HalfW-1:0]} - {1'b0, cmd_stage_q.first_unit[HalfW-1:0]};
     diff_high = {1'b0, cmd_stage_q.last_unit[UnitW-1:HalfW]} -
@@ -257,7 +257,7 @@ module sj_scope
     rot_take = (rot_trial >= cmd_modulus);
 
     limit_trial = {limit_rem_q, limit_bit};
-    limit_take = (limit_trial >= {1'b0, unit_blocks});
+    limit_take = (limit_trial >= {1'b0, unit_blocks_q});
   end
 
   // Result in check order
@@ -265,8 +265,7 @@ module sj_scope
     cmd_entry = entry_at(cmd_ns_q);
     index_bad = !ns_in_range(cmd_ns_q);
     enabled_bad = cmd_entry.enable;
-    size_bad = (cmd_stage_q.unit_bytes[3:0] != '0) ||
-        (cmd_stage_q.unit_bytes < UnitBytesW'(MinUnitBytes)) ||
+    size_bad = (cmd_stage_q.unit_bytes < UnitBytesW'(MinUnitBytes)) ||
         (cmd_stage_q.unit_bytes > UnitBytesW'(MaxUnitBytes));
     limit_bad = limit_above_q || limit_high_greater_q ||
         (limit_high_equal_q && limit_low_not_less_q);
@@ -372,6 +371,9 @@ module sj_scope
       key_diff_q[HalfW-1:0] <= key_low[HalfW-1:0];
       key_borrow_q <= key_low[HalfW];
       span_low_greater_q <= (span_first[HalfW-1:0] > span_last[HalfW-1:0]);
+      // A tail counts as a whole block
+      unit_blocks_q <= cmd_stage_q.unit_bytes[UnitBytesW-1:4]
+          + UnitBlocksW'(cmd_stage_q.unit_bytes[3:0] != '0);
     end
 
     if (cmd_state_q == CmdHigh) begin
@@ -396,7 +398,7 @@ module sj_scope
         rot_rem_q <= rot_take ? ResW'(rot_trial - cmd_modulus) : rot_trial[ResW-1:0];
         work_q <= {work_q[UnitW-2:0], rot_take};
       end
-      limit_rem_q <= limit_take ? UnitBlocksW'(limit_trial - {1'b0, unit_blocks}) :
+      limit_rem_q <= limit_take ? UnitBlocksW'(limit_trial - {1'b0, unit_blocks_q}) :
           limit_trial[UnitBlocksW-1:0];
       limit_quot_q <= {limit_quot_q[QuotW-2:0], limit_take};
     end

@@ -81,10 +81,11 @@ class Model {
   int check_commit(int ns, const Stage& s) const {
     if (ns >= num_ns_) return kCommitIndex;
     if (table_[ns].enable) return kCommitEnabled;
-    if (s.unit_bytes % 16 != 0 || s.unit_bytes < 16 || s.unit_bytes > (1u << 24)) return kCommitUnitSize;
+    if (s.unit_bytes < 16 || s.unit_bytes > (1u << 24)) return kCommitUnitSize;
     if (s.first > s.last) return kCommitRange;
     if (slot_reach(s) >= u128(num_slots_)) return kCommitSlots;
-    u128 blocks = units_per_key(s) * (s.unit_bytes / 16);
+    // A tail counts as a block
+    u128 blocks = units_per_key(s) * ((s.unit_bytes + 15) / 16);
     if (blocks > (u128(1) << (s.limit44 ? 44 : 36))) return kCommitLimit;
     return kCommitOk;
   }

@@ -408,7 +408,10 @@ class Bench {
       case 2: s.unit_bytes = (1u << 24) + 16 * static_cast<uint32_t>(1 + below(4)); break;
       case 3: s.unit_bytes = 1u << 24; break;
       case 4: s.unit_bytes = 16; break;
-      default: s.unit_bytes = 16 * static_cast<uint32_t>(1 + below(chance(0.5) ? 64 : (1u << 20))); break;
+      default:
+        s.unit_bytes = 16 * static_cast<uint32_t>(1 + below(chance(0.5) ? 64 : (1u << 20)));
+        if (chance(0.4)) s.unit_bytes -= static_cast<uint32_t>(below(16));
+        break;
     }
     s.base = static_cast<uint32_t>(below(chance(0.8) ? model_.num_slots() : 256));
     s.modulus_m1 = static_cast<uint32_t>(below(16));
@@ -565,12 +568,14 @@ void test_commit_checks(Bench& b) {
   if (b.model().entry(1).epoch != 2) fail("%s: epoch after two commits", b.name());
   b.command(true, 1, Stage{});
 
-  // Unit size
-  for (uint32_t bytes : {0u, 8u, 15u, 17u, 24u, 520u, (1u << 24) + 16, (1u << 25) - 16, (1u << 25) - 1}) {
+  // Unit size, with or without a tail
+  for (uint32_t bytes : {0u, 1u, 8u, 15u, (1u << 24) + 1, (1u << 24) + 16, (1u << 25) - 16, (1u << 25) - 1}) {
     b.expect_commit(2, linear(0, 10, bytes, 0, 10, false), scope::kCommitUnitSize);
+    b.expect_commit(2, rotation(0, 4, bytes, 0, 10, true), scope::kCommitUnitSize);
   }
-  for (uint32_t bytes : {16u, 32u, 528u, 4096u, 1u << 24}) {
+  for (uint32_t bytes : {16u, 17u, 24u, 31u, 32u, 520u, 528u, 4095u, 4096u, 4097u, (1u << 24) - 1, 1u << 24}) {
     b.expect_commit(2, linear(0, 10, bytes, 0, 10, false), scope::kCommitOk);
+    b.expect_commit(2, rotation(0, 4, bytes, 0, 10, true), scope::kCommitOk);
   }
 
   // Range
@@ -673,6 +678,38 @@ void test_commit_limits(Bench& b) {
   b.expect_commit(0, rotation(0, 16, 1u << 24, 0, 16 * (uint64_t(1) << 24), true), over);
   b.expect_commit(0, rotation(0, 11, 48, 1, 11 * units36, false), ok);
   b.expect_commit(0, rotation(0, 11, 48, 1, 11 * units36 + 1, false), over);
+
+  // Units with a tail count it as a block: 17 and 31 bytes are 2 blocks,
+  // 520 bytes 33, 4095 bytes 256 and 4097 bytes 257
+  for (uint32_t bytes : {17u, 31u}) {
+    b.expect_commit(0, linear(0, 40, bytes, 0, l36 / 2 - 1, false), ok);
+    b.expect_commit(0, linear(0, 40, bytes, 0, l36 / 2, false), over);
+    b.expect_commit(0, linear(0, 50, bytes, 9, 9 + l44 / 2 - 1, true), ok);
+    b.expect_commit(0, linear(0, 50, bytes, 9, 9 + l44 / 2, true), over);
+    b.expect_commit(0, rotation(0, 3, bytes, 0, 3 * (l36 / 2) - 1, false), ok);
+    b.expect_commit(0, rotation(0, 3, bytes, 0, 3 * (l36 / 2), false), over);
+    b.expect_commit(0, rotation(0, 7, bytes, 0, 7 * (l44 / 2) - 1, true), ok);
+    b.expect_commit(0, rotation(0, 7, bytes, 0, 7 * (l44 / 2), true), over);
+  }
+  b.expect_commit(0, linear(0, 30, 4095, 0, l36 / 256 - 1, false), ok);
+  b.expect_commit(0, linear(0, 30, 4095, 0, l36 / 256, false), over);
+  b.expect_commit(0, rotation(0, 16, 4095, 0, 16 * (l44 / 256) - 1, true), ok);
+  b.expect_commit(0, rotation(0, 16, 4095, 0, 16 * (l44 / 256), true), over);
+  for (uint32_t blocks : {33u, 257u}) {
+    uint32_t bytes = blocks == 33 ? 520 : 4097;
+    uint64_t fit36 = l36 / blocks;
+    uint64_t fit44 = l44 / blocks;
+    b.expect_commit(0, linear(0, 40, bytes, 0, fit36 - 1, false), ok);
+    b.expect_commit(0, linear(0, 40, bytes, 0, fit36, false), over);
+    b.expect_commit(0, linear(0, 50, bytes, 0, fit44 - 1, true), ok);
+    b.expect_commit(0, linear(0, 50, bytes, 0, fit44, true), over);
+    b.expect_commit(0, rotation(0, 5, bytes, 0, 5 * fit36 - 1, false), ok);
+    b.expect_commit(0, rotation(0, 5, bytes, 0, 5 * fit36, false), over);
+    b.expect_commit(0, rotation(0, 5, bytes, 0, 5 * fit44 - 1, true), ok);
+    b.expect_commit(0, rotation(0, 5, bytes, 0, 5 * fit44, true), over);
+    // Whole blocks alone would still fit one unit past the limit
+    b.expect_commit(0, linear(0, 40, bytes - bytes % 16, 0, fit36, false), ok);
+  }
 }
 
 void test_random_commits(Bench& b, int count) {
