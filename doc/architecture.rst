@@ -471,8 +471,46 @@ the load and clears every register of the unwrap engine.
 Registers
 ~~~~~~~~~
 
-``sj_regs`` answers every APB access in its access phase. Commands are
-one-cycle pulses to the unit that runs them, and a command that unit cannot
-take is answered with ``PSLVERR`` and dropped. The per-context error codes are
-flops, one per context, and the first report for a context wins until
-software clears it.
+``sj_regs`` takes every APB access through three registered steps, so no
+APB input reaches an output port or another unit in the cycle it arrives.
+The setup phase captures the word address, ``pwrite``, ``pwdata`` and
+``pstrb``. In the first access cycle the register file decodes the captured
+address, selects the read data, checks a write (command busy, strobes,
+read-only or missing register) and loads ``prdata``, ``pslverr`` and
+``pready`` into flops. In the second access cycle those flops answer, and a
+write that was not refused updates its register at the end of that cycle.
+Status read in the first access cycle is what software sees, so a read that
+starts right after a command already shows the command's unit busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - APB
+     - Register file
+   * - 1
+     - setup, ``psel`` high and ``penable`` low
+     - captures the access
+   * - 2
+     - access, ``pready`` low
+     - decodes and loads the response flops
+   * - 3
+     - access, ``pready`` high
+     - answers and applies a write
+   * - 4
+     - next setup or idle
+     - a command pulse reaches its unit
+
+A command leaves as a one-cycle pulse from a flop in the cycle after the
+write is applied, together with its operands, which also come from flops
+(the slot and key size of ``SLOT_CMD``, the key staging registers,
+``NS_SEL`` and the namespace staging registers). The key manager and the
+scope resolver therefore start one cycle after the write. Under full
+traffic ``zeroize_traffic`` sees the zeroize done at most 42 cycles after
+its command, polling included. A command that its unit cannot take is answered with
+``PSLVERR`` and dropped. The busy inputs alone decide this, because the
+pulse of the previous command has reached its unit before the next access
+is decoded.
+
+The per-context error codes are flops, one per context, and the first report
+for a context wins until software clears it.

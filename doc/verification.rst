@@ -33,7 +33,8 @@ clock cycle.
        of the chunk
    * - APB master
      - APB4 accesses with random ``pprot``, checks ``pslverr`` and that
-       there is no wait state
+       every access has exactly one wait state (``pready`` low in the first
+       access cycle and high in the second, where ``prdata`` is sampled)
    * - root of trust
      - drives ``rot_kek`` and ``rot_kek_valid``
    * - watchdog
@@ -180,8 +181,10 @@ Assertions
        ``tvalid`` or ``irq``
    * - ``ready_after_reset``
      - both ingress ports ready in the first cycle after reset
-   * - ``apb_no_wait``
-     - ``pready`` in every access phase
+   * - ``apb_one_wait``
+     - ``pready`` low in the first cycle of every access phase
+   * - ``apb_ready_second``
+     - ``pready`` high in the second cycle of every access phase
    * - ``*_out_stable``
      - egress beat and sideband held while stalled
    * - ``*_out_bytes_range``

@@ -499,7 +499,7 @@ void Env::drive_apb() {
     return;
   }
   t.psel = 1;
-  t.penable = apb_phase_ == 2 ? 1 : 0;
+  t.penable = apb_phase_ >= 2 ? 1 : 0;
   t.paddr = apb_op_.addr;
   t.pwrite = apb_op_.write ? 1 : 0;
   t.pwdata = apb_op_.write ? apb_op_.data : static_cast<uint32_t>(rng_());
@@ -507,10 +507,20 @@ void Env::drive_apb() {
   if (apb_phase_ == 1) t.pprot = rng_() & 7;
 }
 
+// Phase 1 is the setup phase, 2 and 3 the access phase with its one wait state
 void Env::sample_apb() {
-  if (apb_phase_ != 2) return;
+  if (apb_phase_ < 2) return;
+  if (apb_phase_ == 2) {
+    if (top_->pready) {
+      fail(format("APB access to 0x%03x has no wait state (pready high in its first access cycle)",
+                  apb_op_.addr));
+    }
+    apb_phase_ = 3;
+    return;
+  }
   if (!top_->pready) {
-    fail(format("APB access to 0x%03x has a wait state (pready low in the access phase)",
+    fail(format("APB access to 0x%03x has more than one wait state (pready low in its second "
+                "access cycle)",
                 apb_op_.addr));
   }
   apb_op_.done = true;

@@ -651,7 +651,8 @@ void reset_mid_traffic(Env& env) {
     env.check(env.ingress_beats(kEnc) == beats[kEnc] + 1 && env.ingress_beats(kDec) == beats[kDec] + 1,
               "ingress beats accepted in the first cycle");
     env.step();
-    env.check(env.apb_idle(), "APB access done in the second cycle");
+    env.step();
+    env.check(env.apb_idle(), "APB access done in the third cycle");
     // Descriptor intake takes four cycles at the earliest; the descriptor presented in the
     // first cycle must be taken in, and its I/O below checks that it was
     wait_accepted(env, id);
@@ -749,9 +750,9 @@ void zeroize_traffic(Env& env) {
   }
   char text[120];
   std::snprintf(text, sizeof(text), "zeroize under traffic done after at most %" PRIu64
-                " cycles (limit 96, polling adds up to 2)", worst);
+                " cycles (limit 96, polling adds up to 3)", worst);
   env.note(text);
-  env.check(worst <= 96 + 2, text);
+  env.check(worst <= 96 + 3, text);
   env.drain(2000000);
 
   // Zeroize a slot in use between two units of an I/O

@@ -56,9 +56,13 @@ module sj_top_chk
   ready_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> enc_in_tready && dec_in_tready);
 
-  // APB has no wait states
-  apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+  // Every APB access has exactly one wait state
+  apb_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && $past(psel && !penable) |-> !pready);
+  apb_ready_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && $past(psel && penable && !pready) |-> pready);
 
   // Checks of one egress stream
   function automatic logic tail_zero(input logic [BeatW-1:0] data,

@@ -1,5 +1,7 @@
-// APB4 register file. Every access completes in its access phase with no
-// wait state. Commands are single-cycle pulses to the unit that runs them,
+// APB4 register file. The setup phase registers the access, the first cycle
+// of the access phase decodes it into the response flops, and the second
+// drives PREADY and applies a write. Commands leave as one-cycle pulses from
+// flops, so the unit that runs them sees the command a cycle after the write,
 // and a command the unit cannot take is answered with PSLVERR and dropped.
 module sj_regs
   import sj_pkg::*;
@@ -111,11 +113,34 @@ module sj_regs
     SlotOpZero = 2'd2
   } slot_op_e;
 
+  // Access captured in the setup phase
+  logic [     WordW-1:0] apb_word_q;
+  logic                  apb_write_q;
+  logic [  ApbDataW-1:0] apb_wdata_q;
+  logic [ApbDataW/8-1:0] apb_strb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_word_q  <= '0;
+      apb_write_q <= 1'b0;
+      apb_wdata_q <= '0;
+      apb_strb_q  <= '0;
+    end else if (psel && !penable) begin
+      apb_word_q  <= paddr[ApbAddrW-1:2];
+      apb_write_q <= pwrite;
+      apb_wdata_q <= pwdata;
+      apb_strb_q  <= pstrb;
+    end
+  end
+
+  // Access phase, first cycle decodes and second cycle responds
+  logic apb_decode;
+  logic pready_q;
+  logic pslverr_q;
+
+  assign apb_decode = psel && penable && !pready_q;
+
   // Access decode
-  logic [   WordW-1:0] apb_word;
-  logic                apb_access;
-  logic                apb_write;
-  logic                apb_read;
   logic                apb_full_strobe;
   logic [ApbDataW-1:0] apb_mask;
   logic                wrap_hit;
@@ -123,19 +148,16 @@ module sj_regs
   logic                pend_hit;
   logic [         2:0] pend_index;
 
-  assign apb_word = paddr[ApbAddrW-1:2];
-  assign apb_access = psel && penable && rst_n;
-  assign apb_write = apb_access && pwrite;
-  assign apb_read = apb_access && !pwrite;
-  assign apb_full_strobe = (pstrb == '1);
-  assign wrap_hit        = (apb_word >= AddrKeyWrap0)
-                        && (apb_word < AddrKeyWrap0 + WordW'(WrappedMaxWords));
-  assign wrap_index = 5'(apb_word - AddrKeyWrap0);
-  assign pend_hit = (apb_word >= AddrErrPend0) && (apb_word < AddrErrPend0 + WordW'(PendWords));
-  assign pend_index = 3'(apb_word - AddrErrPend0);
+  assign apb_full_strobe = (apb_strb_q == '1);
+  assign wrap_hit        = (apb_word_q >= AddrKeyWrap0)
+                        && (apb_word_q < AddrKeyWrap0 + WordW'(WrappedMaxWords));
+  assign wrap_index = 5'(apb_word_q - AddrKeyWrap0);
+  assign pend_hit = (apb_word_q >= AddrErrPend0)
+                 && (apb_word_q < AddrErrPend0 + WordW'(PendWords));
+  assign pend_index = 3'(apb_word_q - AddrErrPend0);
 
   for (genvar lane = 0; lane < ApbDataW / 8; lane++) begin : g_mask
-    assign apb_mask[8*lane+:8] = {8{pstrb[lane]}};
+    assign apb_mask[8*lane+:8] = {8{apb_strb_q[lane]}};
   end
 
   function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] old_value,
@@ -155,6 +177,7 @@ module sj_regs
   logic     [ApbDataW-1:0] key_wrap_q       [WrappedMaxWords];
   logic     [         6:0] key_len_q;
   logic     [   SlotW-1:0] load_slot_q;
+  logic                    load_key256_q;
   logic     [   SlotW-1:0] zero_slot_q;
   logic                    zero_done_q;
   logic     [   SlotW-1:0] slot_sel_q;
@@ -165,19 +188,17 @@ module sj_regs
   logic                    global_err_q;
   logic     [ErrCodeW-1:0] ctx_err_code_q   [         NumCtx];
 
-  // Command decode
+  // Command checks
   slot_op_e                slot_op;
-  logic                    slot_cmd_write;
   logic                    slot_cmd_ok;
-  logic                    ns_cmd_write;
   logic                    ns_cmd_ok;
   logic                    write_error;
   logic                    read_error;
 
-  assign slot_op        = slot_op_e'(pwdata[13:12]);
-  assign slot_cmd_write = apb_write && (apb_word == AddrSlotCmd);
-  assign ns_cmd_write   = apb_write && (apb_word == AddrNsCmd);
+  assign slot_op = slot_op_e'(apb_wdata_q[13:12]);
 
+  // A command pulse is over before the next access reaches its decode cycle,
+  // so the busy inputs alone tell whether the unit can take a command.
   always_comb begin
     slot_cmd_ok = 1'b0;
     if (apb_full_strobe && km_reg_ready) begin
@@ -189,37 +210,64 @@ module sj_regs
     end
   end
 
-  assign ns_cmd_ok = apb_full_strobe && !scope_reg_busy && (pwdata[1:0] != 2'b11)
-                  && (pwdata[1:0] != 2'b00);
+  assign ns_cmd_ok = apb_full_strobe && !scope_reg_busy && (apb_wdata_q[1:0] != 2'b11)
+                  && (apb_wdata_q[1:0] != 2'b00);
 
   // Write errors
   always_comb begin
     write_error = 1'b0;
-    if (apb_write) begin
-      unique case (1'b1)
-        wrap_hit, pend_hit: write_error = 1'b0;
-        default: begin
-          unique case (apb_word)
-            AddrIrqStatus, AddrIrqEnable, AddrNsSel, AddrNsCfg, AddrNsUnit, AddrNsFirstLo,
-            AddrNsFirstHi, AddrNsLastLo, AddrNsLastHi, AddrKeyLen, AddrSlotSel, AddrCtxSel,
-            AddrDescErr, AddrGlobalErr:
-            write_error = 1'b0;
-            AddrNsCmd: write_error = !ns_cmd_ok;
-            AddrSlotCmd: write_error = !slot_cmd_ok;
-            default: write_error = 1'b1;
-          endcase
-        end
-      endcase
+    unique case (1'b1)
+      wrap_hit, pend_hit: write_error = 1'b0;
+      default: begin
+        unique case (apb_word_q)
+          AddrIrqStatus, AddrIrqEnable, AddrNsSel, AddrNsCfg, AddrNsUnit, AddrNsFirstLo,
+          AddrNsFirstHi, AddrNsLastLo, AddrNsLastHi, AddrKeyLen, AddrSlotSel, AddrCtxSel,
+          AddrDescErr, AddrGlobalErr:
+          write_error = 1'b0;
+          AddrNsCmd: write_error = !ns_cmd_ok;
+          AddrSlotCmd: write_error = !slot_cmd_ok;
+          default: write_error = 1'b1;
+        endcase
+      end
+    endcase
+  end
+
+  // Writes apply at the end of the second access cycle, unless refused
+  logic write_apply;
+  logic slot_cmd_apply;
+  logic ns_cmd_apply;
+
+  assign write_apply    = pready_q && apb_write_q && !pslverr_q;
+  assign slot_cmd_apply = write_apply && (apb_word_q == AddrSlotCmd);
+  assign ns_cmd_apply   = write_apply && (apb_word_q == AddrNsCmd);
+
+  // Command stage
+  logic ns_commit_q;
+  logic ns_disable_q;
+  logic load_start_q;
+  logic zero_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ns_commit_q  <= 1'b0;
+      ns_disable_q <= 1'b0;
+      load_start_q <= 1'b0;
+      zero_start_q <= 1'b0;
+    end else begin
+      ns_commit_q  <= ns_cmd_apply && apb_wdata_q[0];
+      ns_disable_q <= ns_cmd_apply && apb_wdata_q[1];
+      load_start_q <= slot_cmd_apply && (slot_op == SlotOpLoad);
+      zero_start_q <= slot_cmd_apply && (slot_op == SlotOpZero);
     end
   end
 
   // Commands
-  assign reg_scope_commit              = ns_cmd_write && ns_cmd_ok && pwdata[0];
-  assign reg_scope_disable             = ns_cmd_write && ns_cmd_ok && pwdata[1];
+  assign reg_scope_commit              = ns_commit_q;
+  assign reg_scope_disable             = ns_disable_q;
   assign reg_scope_ns                  = ns_sel_q;
-  assign reg_km_load_start             = slot_cmd_write && slot_cmd_ok && (slot_op == SlotOpLoad);
-  assign reg_km_zero_start             = slot_cmd_write && slot_cmd_ok && (slot_op == SlotOpZero);
-  assign reg_km_zero_slot              = pwdata[7:0];
+  assign reg_km_load_start             = load_start_q;
+  assign reg_km_zero_start             = zero_start_q;
+  assign reg_km_zero_slot              = zero_slot_q;
 
   assign reg_scope_stage.rotate        = ns_cfg_q[0];
   assign reg_scope_stage.limit44       = ns_cfg_q[1];
@@ -230,8 +278,8 @@ module sj_regs
   assign reg_scope_stage.first_unit    = ns_first_q;
   assign reg_scope_stage.last_unit     = ns_last_q;
 
-  assign reg_km_load_cmd.slot          = pwdata[7:0];
-  assign reg_km_load_cmd.key256        = pwdata[8];
+  assign reg_km_load_cmd.slot          = load_slot_q;
+  assign reg_km_load_cmd.key256        = load_key256_q;
   assign reg_km_load_cmd.wrapped_bytes = key_len_q;
   for (genvar word = 0; word < WrappedMaxWords; word++) begin : g_wrapped
     assign reg_km_load_cmd.wrapped[32*word+:32] = key_wrap_q[word];
@@ -239,7 +287,6 @@ module sj_regs
 
   assign reg_km_sel = slot_sel_q;
   assign reg_ctx_sel = ctx_sel_q;
-
 
   // Context error pending bits
   logic [PendWords*32-1:0] ctx_err_pend;
@@ -270,7 +317,7 @@ module sj_regs
     end else if (pend_hit) begin
       read_data = ctx_err_pend[32*pend_index+:32];
     end else begin
-      unique case (apb_word)
+      unique case (apb_word_q)
         AddrId:        read_data = IdValue;
         AddrBuild: begin
           read_data[3:0]   = 4'(Lanes);
@@ -333,15 +380,27 @@ module sj_regs
     end
   end
 
-  assign pready = rst_n;
-  assign prdata = apb_read ? read_data : '0;
-  assign pslverr = apb_access && (pwrite ? write_error : read_error);
+  // Response flops, loaded in the decode cycle and cleared after the response
+  logic [ApbDataW-1:0] prdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= apb_decode;
+      pslverr_q <= apb_decode && (apb_write_q ? write_error : read_error);
+      prdata_q  <= (apb_decode && !apb_write_q) ? read_data : '0;
+    end
+  end
+
+  assign pready  = pready_q;
+  assign pslverr = pslverr_q;
+  assign prdata  = prdata_q;
 
   // Interrupt
   assign irq = |(irq_status & irq_enable_q);
-
-  logic reg_write_ok;
-  assign reg_write_ok = apb_write && !write_error;
 
   // Control and staging registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,19 +414,19 @@ module sj_regs
       key_len_q    <= '0;
       slot_sel_q   <= '0;
       ctx_sel_q    <= '0;
-    end else if (reg_write_ok) begin
-      unique case (apb_word)
-        AddrIrqEnable: irq_enable_q <= IrqW'(merge(32'(irq_enable_q), pwdata, apb_mask));
-        AddrNsSel: ns_sel_q <= NsW'(merge(32'(ns_sel_q), pwdata, apb_mask));
-        AddrNsCfg: ns_cfg_q <= merge(ns_cfg_q, pwdata, apb_mask) & 32'h3F0F_FF03;
-        AddrNsUnit: ns_unit_q <= merge(ns_unit_q, pwdata, apb_mask) & 32'h01FF_FFFF;
-        AddrNsFirstLo: ns_first_q[31:0] <= merge(ns_first_q[31:0], pwdata, apb_mask);
-        AddrNsFirstHi: ns_first_q[63:32] <= merge(ns_first_q[63:32], pwdata, apb_mask);
-        AddrNsLastLo: ns_last_q[31:0] <= merge(ns_last_q[31:0], pwdata, apb_mask);
-        AddrNsLastHi: ns_last_q[63:32] <= merge(ns_last_q[63:32], pwdata, apb_mask);
-        AddrKeyLen: key_len_q <= 7'(merge(32'(key_len_q), pwdata, apb_mask));
-        AddrSlotSel: slot_sel_q <= SlotW'(merge(32'(slot_sel_q), pwdata, apb_mask));
-        AddrCtxSel: ctx_sel_q <= CtxW'(merge(32'(ctx_sel_q), pwdata, apb_mask));
+    end else if (write_apply) begin
+      unique case (apb_word_q)
+        AddrIrqEnable: irq_enable_q <= IrqW'(merge(32'(irq_enable_q), apb_wdata_q, apb_mask));
+        AddrNsSel: ns_sel_q <= NsW'(merge(32'(ns_sel_q), apb_wdata_q, apb_mask));
+        AddrNsCfg: ns_cfg_q <= merge(ns_cfg_q, apb_wdata_q, apb_mask) & 32'h3F0F_FF03;
+        AddrNsUnit: ns_unit_q <= merge(ns_unit_q, apb_wdata_q, apb_mask) & 32'h01FF_FFFF;
+        AddrNsFirstLo: ns_first_q[31:0] <= merge(ns_first_q[31:0], apb_wdata_q, apb_mask);
+        AddrNsFirstHi: ns_first_q[63:32] <= merge(ns_first_q[63:32], apb_wdata_q, apb_mask);
+        AddrNsLastLo: ns_last_q[31:0] <= merge(ns_last_q[31:0], apb_wdata_q, apb_mask);
+        AddrNsLastHi: ns_last_q[63:32] <= merge(ns_last_q[63:32], apb_wdata_q, apb_mask);
+        AddrKeyLen: key_len_q <= 7'(merge(32'(key_len_q), apb_wdata_q, apb_mask));
+        AddrSlotSel: slot_sel_q <= SlotW'(merge(32'(slot_sel_q), apb_wdata_q, apb_mask));
+        AddrCtxSel: ctx_sel_q <= CtxW'(merge(32'(ctx_sel_q), apb_wdata_q, apb_mask));
         default: ;
       endcase
     end
@@ -379,23 +438,31 @@ module sj_regs
       for (int word = 0; word < WrappedMaxWords; word++) begin
         key_wrap_q[word] <= '0;
       end
-    end else if (apb_write && wrap_hit) begin
-      key_wrap_q[wrap_index] <= merge(key_wrap_q[wrap_index], pwdata, apb_mask);
+    end else if (write_apply && wrap_hit) begin
+      key_wrap_q[wrap_index] <= merge(key_wrap_q[wrap_index], apb_wdata_q, apb_mask);
     end
   end
 
-  // Command bookkeeping
+  // Slot command operands, kept for the status registers
+  logic load_cmd_apply;
+  logic zero_cmd_apply;
+
+  assign load_cmd_apply = slot_cmd_apply && (slot_op == SlotOpLoad);
+  assign zero_cmd_apply = slot_cmd_apply && (slot_op == SlotOpZero);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_slot_q <= '0;
-      zero_slot_q <= '0;
-      zero_done_q <= 1'b0;
+      load_slot_q   <= '0;
+      load_key256_q <= 1'b0;
+      zero_slot_q   <= '0;
+      zero_done_q   <= 1'b0;
     end else begin
-      if (reg_km_load_start) begin
-        load_slot_q <= pwdata[7:0];
+      if (load_cmd_apply) begin
+        load_slot_q   <= apb_wdata_q[7:0];
+        load_key256_q <= apb_wdata_q[8];
       end
-      if (reg_km_zero_start) begin
-        zero_slot_q <= pwdata[7:0];
+      if (zero_cmd_apply) begin
+        zero_slot_q <= apb_wdata_q[7:0];
         zero_done_q <= 1'b0;
       end else if (km_reg_zero_done) begin
         zero_done_q <= 1'b1;
@@ -414,8 +481,8 @@ module sj_regs
     irq_set[IrqZero]   = km_reg_zero_done;
     irq_set[IrqNs]     = scope_reg_done;
   end
-  assign irq_clear = (reg_write_ok && (apb_word == AddrIrqStatus))
-                   ? (pwdata[IrqW-1:0] & apb_mask[IrqW-1:0]) : '0;
+  assign irq_clear = (write_apply && (apb_word_q == AddrIrqStatus))
+                   ? (apb_wdata_q[IrqW-1:0] & apb_mask[IrqW-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,7 +494,8 @@ module sj_regs
 
   // Descriptor refusals keep the first cause until cleared
   logic desc_err_clear;
-  assign desc_err_clear = reg_write_ok && (apb_word == AddrDescErr) && pwdata[0] && pstrb[0];
+  assign desc_err_clear = write_apply && (apb_word_q == AddrDescErr) && apb_wdata_q[0]
+                       && apb_strb_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,7 +526,8 @@ module sj_regs
     end
   end
 
-  assign global_err_clear = reg_write_ok && (apb_word == AddrGlobalErr) && pwdata[0] && pstrb[0];
+  assign global_err_clear = write_apply && (apb_word_q == AddrGlobalErr) && apb_wdata_q[0]
+                         && apb_strb_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,8 +543,8 @@ module sj_regs
 
   always_comb begin
     pend_clear = '0;
-    if (apb_write && pend_hit) begin
-      pend_clear[32*pend_index+:32] = pwdata & apb_mask;
+    if (write_apply && pend_hit) begin
+      pend_clear[32*pend_index+:32] = apb_wdata_q & apb_mask;
     end
   end
 
