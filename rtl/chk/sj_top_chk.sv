@@ -34,8 +34,8 @@ module sj_top_chk
     input logic                   irq
 );
 
-  // Largest egress chunk: 4096 new bytes and 15 held ones
-  localparam int MaxEgressBytes = MaxChunkBytes + BlockW / 8 - 1;
+  // Largest egress chunk: 4096 new bytes, 15 open ones and a held block
+  localparam int MaxEgressBytes = MaxChunkBytes + 2 * (BlockW / 8) - 1;
 
   typedef struct packed {
     logic [CtxW-1:0]        ctx;
@@ -136,11 +136,22 @@ module sj_top_chk
       enc_out_tdata, enc_out_tuser_bytes
   ));
 
-  // A failed piece never carries plaintext. Failures run to the end of their chunk, so the
-  // last block of a beat with the error flag is a failed piece.
+  // A failed piece never carries plaintext. Failures run to the end of their chunk, so every
+  // beat after one with the error flag is failed whole. The first such beat can start with
+  // good bytes, because a tail shifts pieces against the beats.
+  logic enc_err_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_err_seen_q <= 1'b0;
+    end else if (enc_out_fire) begin
+      enc_err_seen_q <= !enc_out_tlast && (enc_err_seen_q || enc_out_tuser_error);
+    end
+  end
+
   enc_out_error_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_out_tvalid && enc_out_tuser_error |-> enc_out_tdata[BeatW-1-:BlockW] == '0);
+    enc_out_tvalid && enc_err_seen_q |-> enc_out_tuser_error && enc_out_tdata == '0);
 
   // Decrypt egress
   logic                               dec_out_fire;
@@ -199,9 +210,19 @@ module sj_top_chk
       dec_out_tdata, dec_out_tuser_bytes
   ));
 
+  logic dec_err_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_err_seen_q <= 1'b0;
+    end else if (dec_out_fire) begin
+      dec_err_seen_q <= !dec_out_tlast && (dec_err_seen_q || dec_out_tuser_error);
+    end
+  end
+
   dec_out_error_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_out_tvalid && dec_out_tuser_error |-> dec_out_tdata[BeatW-1-:BlockW] == '0);
+    dec_out_tvalid && dec_err_seen_q |-> dec_out_tuser_error && dec_out_tdata == '0);
 
 endmodule
 
