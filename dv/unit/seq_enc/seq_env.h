@@ -24,7 +24,8 @@ namespace seq_tb {
 
 constexpr int kDuts = 2;
 constexpr int kLaneLatency = 28;
-constexpr int kLatency = 31;  // group handshake to seq_eg_valid
+constexpr int kLatency = 31;  // group handshake to seq_cts_valid
+constexpr int kRecombLatency = 29;  // recombined block handshake to seq_cts_valid
 constexpr int kEgressDepth = 80;
 constexpr int kSlots = 32;
 constexpr int kErrUnitRange = 4;
@@ -133,6 +134,29 @@ class Cipher {
     EVP_CIPHER_CTX_free(context);
     if (!ok || length != static_cast<int>(16 * in.size())) {
       std::printf("FAIL seq: OpenSSL XTS refused a unit\n");
+      std::exit(1);
+    }
+    return out;
+  }
+
+  // XTS over a unit of any byte count, with ciphertext stealing for a tail
+  static std::vector<uint8_t> xts_bytes(const Key& k1, const Key& k2, bool key256, uint64_t unit,
+                                        const std::vector<uint8_t>& in, bool decrypt) {
+    int half = key256 ? 32 : 16;
+    uint8_t key[64];
+    std::memcpy(key, k1.data(), half);
+    std::memcpy(key + half, k2.data(), half);
+    uint8_t iv[16] = {};
+    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
+    std::vector<uint8_t> out(in.size());
+    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
+                      decrypt ? 0 : 1);
+    int length = 0;
+    int ok = EVP_CipherUpdate(context, out.data(), &length, in.data(), static_cast<int>(in.size()));
+    EVP_CIPHER_CTX_free(context);
+    if (!ok || length != static_cast<int>(in.size())) {
+      std::printf("FAIL seq: OpenSSL XTS refused a unit with a tail\n");
       std::exit(1);
     }
     return out;
@@ -247,8 +271,20 @@ struct Expected {
   int ctx = 0;
   bool fail = false;
   bool chunk_last = false;
+  bool hold = false;
+  bool tail = false;
+  bool recomb = false;
   int io = -1;
   long accept_cycle = 0;
+  // A tail's recombined block: what the stealing unit offers and what
+  // comes back from the lane
+  Block offer{};
+  bool offer_fail = false;
+  Block recomb_data{};
+  bool recomb_fail = false;
+  bool recomb_report = false;
+  bool pair_group = false;
+  bool pair_chunks = false;
 };
 
 struct Entry {
@@ -276,6 +312,8 @@ struct Group {
   Block data[2]{};
   int bytes[2] = {16, 16};
   bool piece_fail[2] = {false, false};
+  bool hold[2] = {false, false};
+  bool tail[2] = {false, false};
   Expected expect[2];
   bool report = false;
   int report_code = 0;
@@ -293,6 +331,9 @@ struct Unit {
   int code = 0;
   std::vector<Block> out;
   std::vector<Block> in;
+  // Units with a tail: the block offered back and the recombined output
+  Block offer{};
+  Block recomb_out{};
 };
 
 struct Io {
@@ -305,6 +346,13 @@ struct Io {
   int blocks = 0;
   int tail = 0;
   int pieces = 0;
+  // Units of steal_m full blocks and a tail of steal_b bytes, unit_blocks
+  // counting the tail as a piece
+  bool steal = false;
+  int steal_m = 0;
+  int steal_b = 0;
+  bool held_fail = false;
+  int outputs_needed = 0;
   bool desc_failed = false;
   std::vector<Unit> units;
   int group_fail_from = INT_MAX;
@@ -384,7 +432,7 @@ class Env {
   uint64_t checks() const { return checks_; }
   bool idle() const {
     return pending_.empty() && flight_.empty() && reports_.empty() && tweak_requests_.empty() &&
-           inits_.empty();
+           inits_.empty() && !offer_.active;
   }
   void set_phase(const Phase& phase) { phase_ = phase; }
   void stop_generating(bool stop) { stop_ = stop; }
@@ -407,6 +455,21 @@ class Env {
         dut_, stat_credit_stalls_, stat_tweak_stalls_, stat_delayed_, stat_codes_[kErrEpoch],
         stat_codes_[kErrSlot],
         stat_codes_[kErrScope] + stat_codes_[kErrUnitRange] + stat_codes_[kErrUnitWrap]);
+    std::printf(
+        "  dut %d: stealing: %ld held blocks, %ld tails (%ld beside their held block, %ld in a "
+        "later chunk), %ld recombined blocks (%ld failed, %ld failed their key check), offers "
+        "held back by the tweak slot %ld\n",
+        dut_, stat_holds_, stat_tails_, stat_pair_group_, stat_pair_chunks_, stat_recombs_,
+        stat_recomb_failed_, stat_recomb_key_fail_, stat_tweak_meets_recomb_);
+  }
+
+  // Stealing cases every run must reach
+  std::string missing_cases() const {
+    if (stat_pair_chunks_ == 0) return "no tail in a later chunk than its held block";
+    if (lanes_ > 1 && stat_pair_group_ == 0) return "no tail beside its held block";
+    if (stat_recomb_key_fail_ == 0) return "no recombined block failed its key check";
+    if (tweak_slot_ && stat_tweak_meets_recomb_ == 0) return "no tweak slot request met a recombined block";
+    return "";
   }
 
   // Reset: everything in flight is dropped, the record RAM keeps its words
@@ -429,6 +492,9 @@ class Env {
     credit_ = kEgressDepth;
     held_ = 0;
     key_read_ = false;
+    offer_ = Offer{};
+    steal_wait_ = false;
+    block_until_ = -1;
     last_chunk_io_ = -1;
     xyx_io_ = -1;
     last_progress_ = LONG_MAX / 2;
@@ -446,15 +512,36 @@ class Env {
     }
     set_bits(top.credit, 2 * dut_, 2, 0);
     set_bits(top.tl_valid, dut_, 1, 0);
+    set_bits(top.recomb_valid, dut_, 1, 0);
+    set_bits(top.cts_credit, dut_, 1, 0);
     tl_driven_ = false;
     credit_returned_ = 0;
+    offer_driven_ = false;
     if (in_reset) {
       set_bits(top.in_valid, dut_, 1, 0);
       set_bits(top.tq_valid, dut_, 1, 0);
       set_bits(top.init_valid, dut_, 1, 0);
       count_tweak_slot();
+      count_steal(cycle);
       return;
     }
+
+    // The stealing unit parks a held block and returns its credit at once
+    bool parked = false;
+    for (int l = 0; l < lanes_; l++)
+      parked = parked || (get_bits(top.eg_valid, 2 * dut_ + l, 1) &&
+                          get_bits(top.eg_hold, 2 * dut_ + l, 1));
+    set_bits(top.cts_credit, dut_, 1, parked);
+    credit_returned_ += parked;
+
+    // Recombined block offer
+    if (offer_.active && offer_.from <= cycle) {
+      set_bits(top.recomb_valid, dut_, 1, 1);
+      set_bytes(top.recomb_block, 128 * dut_, offer_.block.data(), 16);
+      set_bits(top.recomb_fail, dut_, 1, offer_.fail);
+      offer_driven_ = true;
+    }
+    count_steal(cycle);
 
     if (!stop_) {
       while (pending_.size() < 12 && generate_chunk(cycle)) {
@@ -521,7 +608,7 @@ class Env {
       returned++;
     }
     set_bits(top.credit, 2 * dut_, 2, returned);
-    credit_returned_ = returned;
+    credit_returned_ += returned;
     held_ -= returned;
 
     // Tweak slot requests, which only the small encrypt sequencer takes
@@ -553,6 +640,12 @@ class Env {
     tl_count_.push_back((tl_count_.empty() ? 0 : tl_count_.back()) + (tl_driven_ && tweak_slot_));
   }
 
+  // Cycles in which a tail or its recombined block may hold the issue stage
+  void count_steal(long cycle) {
+    bool blocked = steal_wait_ || cycle <= block_until_;
+    steal_count_.push_back((steal_count_.empty() ? 0 : steal_count_.back()) + blocked);
+  }
+
   // Outputs of this cycle, before the clock edge
   bool sample(Vtb_seq& top, long cycle, bool in_reset) {
     bool ready = get_bits(top.in_ready, dut_, 1);
@@ -575,7 +668,7 @@ class Env {
       const Group& group = pending_.front();
       bool live = cycle >= live_from_;
       bool may = live && credit_ >= group.count && (!group.tq_pop || tq_driven_);
-      bool must = may && !(tweak_slot_ && tl_driven_);
+      bool must = may && !(tweak_slot_ && tl_driven_) && !steal_wait_ && cycle > block_until_;
       if (ready && !may) return fail(cycle, "group taken without a credit or tweak");
       if (must && !ready) {
         char text[120];
@@ -614,6 +707,7 @@ class Env {
         Expected expect = group.expect[l];
         expect.accept_cycle = cycle;
         flight_.push_back(expect);
+        if (expect.tail) steal_wait_ = true;
       }
       if (group.report) reports_.push_back({group.ctx, group.report_code});
       if (!group.idle && group.chunk_first) {
@@ -655,32 +749,74 @@ class Env {
       int ctx = static_cast<int>(get_bits(top.eg_ctx, 8 * index, 8));
       bool failed = get_bits(top.eg_fail, index, 1);
       bool chunk_last = get_bits(top.eg_chunk_last, index, 1);
+      bool hold = get_bits(top.eg_hold, index, 1);
+      bool tail = get_bits(top.eg_tail, index, 1);
+      bool recomb = get_bits(top.eg_recomb, index, 1);
       if (data != expect.data || bytes != expect.bytes || ctx != expect.ctx ||
-          failed != expect.fail || chunk_last != expect.chunk_last) {
+          failed != expect.fail || chunk_last != expect.chunk_last || hold != expect.hold ||
+          tail != expect.tail || recomb != expect.recomb) {
         char text[400];
         std::snprintf(text, sizeof text,
-                      "piece of I/O %d lane %d: got ctx %d bytes %d fail %d last %d data %s, "
-                      "expected ctx %d bytes %d fail %d last %d data %s",
-                      expect.io, l, ctx, bytes, failed, chunk_last, hex(data).c_str(), expect.ctx,
-                      expect.bytes, expect.fail, expect.chunk_last, hex(expect.data).c_str());
+                      "piece of I/O %d lane %d: got ctx %d bytes %d fail %d last %d flags %d%d%d "
+                      "data %s, expected ctx %d bytes %d fail %d last %d flags %d%d%d data %s",
+                      expect.io, l, ctx, bytes, failed, chunk_last, hold, tail, recomb,
+                      hex(data).c_str(), expect.ctx, expect.bytes, expect.fail, expect.chunk_last,
+                      expect.hold, expect.tail, expect.recomb, hex(expect.data).c_str());
         return fail(cycle, text);
       }
       long latency = cycle - expect.accept_cycle;
-      long slack = tweak_slot_ ? tl_count_[cycle] - tl_count_[expect.accept_cycle] : 0;
-      if (latency > kLatency) stat_delayed_++;
-      if (latency < kLatency || latency > kLatency + slack) {
-        char text[120];
-        std::snprintf(text, sizeof text, "latency %ld, expected %d plus at most %ld", latency,
-                      kLatency, slack);
-        return fail(cycle, text);
+      if (recomb) {
+        if (latency != kRecombLatency) {
+          char text[120];
+          std::snprintf(text, sizeof text, "recombined block latency %ld, expected %d", latency,
+                        kRecombLatency);
+          return fail(cycle, text);
+        }
+      } else {
+        long slack = tweak_slot_ ? tl_count_[cycle] - tl_count_[expect.accept_cycle] : 0;
+        slack += steal_count_[cycle] - steal_count_[expect.accept_cycle];
+        if (latency > kLatency) stat_delayed_++;
+        if (latency < kLatency || latency > kLatency + slack) {
+          char text[120];
+          std::snprintf(text, sizeof text, "latency %ld, expected %d plus at most %ld", latency,
+                        kLatency, slack);
+          return fail(cycle, text);
+        }
       }
       checks_ += 2;
       stat_pieces_++;
       stat_failed_ += failed;
-      held_++;
-      if (held_ > kEgressDepth) return fail(cycle, "egress overflow");
-      credit_due_.push_back(std::max(credit_due_.empty() ? 0 : credit_due_.back(),
-                                     cycle + 1 + credit_delay()));
+
+      // Egress credits: a held block gives its credit back at once, a tail
+      // keeps its credit for C_m until the recombined block leaves
+      if (hold) {
+        stat_holds_++;
+      } else {
+        held_++;
+        if (held_ > kEgressDepth) return fail(cycle, "egress overflow");
+      }
+      if (tail) {
+        if (offer_.active) return fail(cycle, "a second tail while a recombined block is out");
+        offer_ = Offer{};
+        offer_.active = true;
+        offer_.from = cycle + 2;
+        offer_.block = expect.offer;
+        offer_.fail = expect.offer_fail;
+        offer_.recomb.data = expect.recomb_data;
+        offer_.recomb.bytes = 16;
+        offer_.recomb.ctx = expect.ctx;
+        offer_.recomb.fail = expect.recomb_fail;
+        offer_.recomb.recomb = true;
+        offer_.recomb.io = expect.io;
+        offer_.report = expect.recomb_report;
+        stat_tails_++;
+        stat_pair_group_ += expect.pair_group;
+        stat_pair_chunks_ += expect.pair_chunks;
+      }
+      int returns = tail || hold ? 0 : (recomb ? 2 : 1);
+      for (int k = 0; k < returns; k++)
+        credit_due_.push_back(std::max(credit_due_.empty() ? 0 : credit_due_.back(),
+                                       cycle + 1 + credit_delay()));
       if (expect.io >= 0) piece_left(expect.io);
     }
 
@@ -704,6 +840,31 @@ class Env {
       checks_++;
       stat_reports_++;
       stat_codes_[code]++;
+    }
+
+    // Recombined block handshake, after this cycle's outputs: everything
+    // still in flight issues after it
+    bool recomb_ready = get_bits(top.recomb_ready, dut_, 1);
+    if (recomb_ready) {
+      if (!offer_driven_) return fail(cycle, "recombined block taken without an offer");
+      if (credit_ < 1) return fail(cycle, "recombined block taken without a credit");
+      if (tweak_slot_ && tl_driven_) return fail(cycle, "recombined block taken over a tweak request");
+      credit_ -= 1;
+      Expected expect = offer_.recomb;
+      expect.accept_cycle = cycle;
+      flight_.push_front(expect);
+      if (offer_.report) {
+        reports_.push_front({expect.ctx, kErrSlot});
+        stat_recomb_key_fail_++;
+      }
+      stat_recombs_++;
+      stat_recomb_failed_ += expect.fail;
+      block_until_ = cycle + ((lanes_ == 1 || offer_.report) ? 1 : 0);
+      steal_wait_ = false;
+      offer_.active = false;
+      checks_++;
+    } else if (offer_driven_ && tweak_slot_ && tl_driven_) {
+      stat_tweak_meets_recomb_++;
     }
 
     if (accepted || get_bits(top.eg_valid, 2 * dut_, 2) || idle()) last_progress_ = cycle;
@@ -731,6 +892,15 @@ class Env {
   void set_window(bool on) { phase_window_ = on; }
 
  private:
+  struct Offer {
+    bool active = false;
+    long from = 0;
+    Block block{};
+    bool fail = false;
+    Expected recomb;
+    bool report = false;
+  };
+
   struct Init {
     int io = 0;
     int ctx = 0;
@@ -837,6 +1007,9 @@ class Env {
       set_bytes(top.piece_data, 128 * index, group.data[l].data(), 16);
       set_bits(top.piece_bytes, 5 * index, 5, group.bytes[l]);
       set_bits(top.piece_fail, index, 1, group.piece_fail[l]);
+      set_bits(top.piece_hold, index, 1, l < group.count && group.hold[l]);
+      set_bits(top.piece_tail, index, 1, l < group.count && group.tail[l]);
+      set_bits(top.piece_out_last, index, 1, l < group.count && group.expect[l].chunk_last);
     }
   }
 
@@ -845,7 +1018,7 @@ class Env {
     if (it == ios_.end()) return;
     Io& io = it->second;
     io.outputs++;
-    if (io.outputs == io.pieces) {
+    if (io.outputs == io.outputs_needed) {
       ctx_busy_[io.ctx] = false;
       if (io.victim_slot >= 0) slot_busy_[io.victim_slot] = false;
       if (io.victim_ns >= 0) ns_busy_[io.victim_ns] = false;
@@ -860,6 +1033,46 @@ class Env {
   bool slot_bad(const Unit& unit) const {
     const Slot& slot = model_slot_[unit.slot];
     return !slot.valid || slot.closing || slot.gen != unit.gen || slot.key256 != unit.key256;
+  }
+
+  // Expected outputs of a unit with m full blocks and a b-byte tail, built one
+  // block at a time with OpenSSL's XTS and compared with OpenSSL's own
+  // ciphertext stealing over the whole unit. Encrypt: the held block gives
+  // CC with T_{m-1}, and P_m joined with CC's last 16 - b bytes gives C_{m-1}
+  // with T_m. Decrypt: the held block gives PP with T_m, and C_m joined with
+  // PP's last 16 - b bytes gives P_{m-1} with T_{m-1}.
+  bool steal_unit(const Slot& slot, int m, int b, Unit& unit) {
+    const std::vector<Block>& in = unit.in;
+    std::vector<Block> held_in(in.begin(), in.begin() + m);
+    if (decrypt_) held_in.push_back(in[static_cast<size_t>(m - 1)]);
+    std::vector<Block> first = Cipher::xts(slot.k1, slot.k2, slot.key256, unit.n, held_in, decrypt_);
+    Block held = first[decrypt_ ? static_cast<size_t>(m) : static_cast<size_t>(m - 1)];
+    unit.out.assign(first.begin(), first.begin() + m);
+    unit.out[static_cast<size_t>(m - 1)] = held;
+    unit.out.push_back(in[static_cast<size_t>(m)]);
+    Block joined = held;
+    for (int i = 0; i < b; i++) joined[static_cast<size_t>(i)] = in[static_cast<size_t>(m)][static_cast<size_t>(i)];
+    unit.offer = joined;
+    std::vector<Block> second(in.begin(), in.begin() + (decrypt_ ? m - 1 : m));
+    second.push_back(joined);
+    std::vector<Block> last = Cipher::xts(slot.k1, slot.k2, slot.key256, unit.n, second, decrypt_);
+    unit.recomb_out = last.back();
+
+    std::vector<uint8_t> bytes;
+    for (int j = 0; j < m; j++) bytes.insert(bytes.end(), in[static_cast<size_t>(j)].begin(), in[static_cast<size_t>(j)].end());
+    bytes.insert(bytes.end(), in[static_cast<size_t>(m)].begin(), in[static_cast<size_t>(m)].begin() + b);
+    std::vector<uint8_t> whole = Cipher::xts_bytes(slot.k1, slot.k2, slot.key256, unit.n, bytes, decrypt_);
+    bool same = std::equal(unit.recomb_out.begin(), unit.recomb_out.end(), whole.begin() + 16 * (m - 1)) &&
+                std::equal(held.begin(), held.begin() + b, whole.begin() + 16 * m);
+    for (int j = 0; j + 1 < m; j++)
+      same = same && std::equal(unit.out[static_cast<size_t>(j)].begin(), unit.out[static_cast<size_t>(j)].end(),
+                                whole.begin() + 16 * j);
+    if (!same) {
+      error_ = "stealing model disagrees with OpenSSL";
+      std::printf("FAIL seq: %s\n", error_.c_str());
+      std::exit(1);
+    }
+    return true;
   }
 
   // ---- I/O creation ----
@@ -879,8 +1092,21 @@ class Env {
     int length = coin(70) ? 1 + pick(64) : 1 + pick(600);
     io.blocks = length;
     io.tail = coin(phase_.fault_rate) ? 1 + pick(15) : 0;
-    io.pieces = io.blocks + (io.tail ? 1 : 0);
     io.desc_failed = coin(phase_.fault_rate);
+
+    // Units with a tail run whole units from a start at or before the held
+    // block. A failed descriptor's I/O never steals.
+    if (phase_.fault_rate > 0 && coin(30) && !io.desc_failed) {
+      static const int kStealBlocks[] = {1, 2, 3, 8, 31};
+      io.steal = true;
+      io.steal_m = kStealBlocks[pick(5)];
+      io.steal_b = 1 + pick(15);
+      io.unit_blocks = io.steal_m + 1;
+      io.j0 = coin(60) ? 0 : pick(io.steal_m);
+      io.blocks = (1 + (coin(60) ? 0 : pick(4))) * io.unit_blocks - io.j0;
+      io.tail = 0;
+    }
+    io.pieces = io.blocks + (io.tail ? 1 : 0);
 
     // Namespace: a normal one, or a broken or changing one
     io.ns = pick(4);
@@ -952,8 +1178,17 @@ class Env {
       }
       unit.in.resize(static_cast<size_t>(io.unit_blocks));
       for (auto& block : unit.in) block = random_block();
-      unit.out = Cipher::xts(slot.k1, slot.k2, slot.key256, unit.n, unit.in, decrypt_);
+      if (io.steal) {
+        if (!steal_unit(slot, io.steal_m, io.steal_b, unit)) return false;
+      } else {
+        unit.out = Cipher::xts(slot.k1, slot.k2, slot.key256, unit.n, unit.in, decrypt_);
+      }
       io.units.push_back(std::move(unit));
+    }
+    io.outputs_needed = io.pieces;
+    if (io.steal) {
+      for (int p = 0; p < io.pieces; p++)
+        io.outputs_needed += (io.j0 + p) % io.unit_blocks == io.steal_m;
     }
 
     // Planner and framing failures part way through
@@ -1092,7 +1327,16 @@ class Env {
       else count = 41 + pick(std::max(1, phase_.max_chunk - 40));
     }
     count = std::min(count, left);
+    if (io.steal && !force_count && coin(30)) {
+      for (int p = io.next; p < io.pieces; p++) {
+        if ((io.j0 + p) % io.unit_blocks == io.steal_m - 1) {
+          count = p - io.next + 1;
+          break;
+        }
+      }
+    }
     int chunk = io.chunks++;
+    size_t chunk_start = pending_.size();
     last_chunk_io_ = io.id;
 
     Action action;
@@ -1187,6 +1431,18 @@ class Env {
         pending_.push_back(group);
       }
     }
+
+    // The chunk's last piece that reaches egress: a held block at the end
+    // passes it to the piece before
+    for (size_t g = pending_.size(); g > chunk_start; g--) {
+      Group& group = pending_[g - 1];
+      int lane = group.count - 1;
+      while (lane >= 0 && group.hold[lane]) lane--;
+      if (lane >= 0) {
+        group.expect[lane].chunk_last = true;
+        break;
+      }
+    }
   }
 
   // Expected outcome of one group, in stream order
@@ -1201,13 +1457,17 @@ class Env {
     bool need_key = false;
     for (int l = 0; l < group.count; l++) {
       int p = io.next + l;
+      int position = (io.j0 + p) % io.unit_blocks;
+      group.hold[l] = io.steal && position == io.steal_m - 1;
+      group.tail[l] = io.steal && position == io.steal_m;
       group.data[l] = random_block();
       group.bytes[l] = 16;
       if (p >= io.blocks) group.bytes[l] = io.tail;
+      if (group.tail[l]) group.bytes[l] = io.steal_b;
       group.piece_fail[l] = p == io.piece_fail_at;
       if (group.piece_fail[l]) running = sticky = true;
-      lane_fail[l] = running || group.bytes[l] != 16;
-      need_key = need_key || !lane_fail[l];
+      lane_fail[l] = running || (group.bytes[l] != 16 && !group.tail[l]);
+      need_key = need_key || (!lane_fail[l] && !group.tail[l]);
     }
     bool key_fail = need_key && slot_bad(unit);
     if (key_fail) sticky = true;
@@ -1226,11 +1486,29 @@ class Env {
       expect.ctx = io.ctx;
       expect.bytes = group.bytes[l];
       expect.fail = lane_fail[l] || key_fail;
-      expect.chunk_last = group.chunk_last && l == group.count - 1;
+      expect.chunk_last = false;
+      expect.hold = group.hold[l];
+      expect.tail = group.tail[l];
       if (!expect.fail) {
         int b = (io.j0 + p) % io.unit_blocks;
         group.data[l] = unit.in[static_cast<size_t>(b)];
         expect.data = unit.out[static_cast<size_t>(b)];
+      }
+      if (expect.hold) io.held_fail = expect.fail;
+
+      // The pair fails as a whole, and its recombined block checks the key
+      // again, which fails the rest of the I/O with one report
+      if (expect.tail) {
+        bool pair_fail = io.held_fail || expect.fail;
+        bool key_bad = slot_bad(unit);
+        expect.offer_fail = pair_fail;
+        expect.offer = pair_fail ? Block{} : unit.offer;
+        expect.recomb_fail = pair_fail || key_bad;
+        expect.recomb_report = !pair_fail && key_bad;
+        expect.recomb_data = expect.recomb_fail ? Block{} : unit.recomb_out;
+        expect.pair_group = l > 0;
+        expect.pair_chunks = l == 0 && group.chunk_first;
+        io.failed = io.failed || expect.recomb_fail;
       }
     }
   }
@@ -1274,6 +1552,11 @@ class Env {
   bool presenting_ = false;
   bool tq_driven_ = false;
   bool tl_driven_ = false;
+  bool offer_driven_ = false;
+  Offer offer_;
+  bool steal_wait_ = false;
+  long block_until_ = -1;
+  std::vector<long> steal_count_;
   int burst_left_ = 0;
   int credit_ = kEgressDepth;
   int credit_returned_ = 0;
@@ -1301,6 +1584,14 @@ class Env {
   long stat_credit_stalls_ = 0;
   long stat_tweak_stalls_ = 0;
   long stat_delayed_ = 0;
+  long stat_holds_ = 0;
+  long stat_tails_ = 0;
+  long stat_pair_group_ = 0;
+  long stat_pair_chunks_ = 0;
+  long stat_recombs_ = 0;
+  long stat_recomb_failed_ = 0;
+  long stat_recomb_key_fail_ = 0;
+  long stat_tweak_meets_recomb_ = 0;
   std::array<long, 32> stat_codes_{};
   std::array<long, 256> last_close_{};
 };
@@ -1410,6 +1701,13 @@ inline int run(int argc, char** argv, bool decrypt, const char* name) {
   for (auto& env : envs) {
     env.print_stats();
     checks += env.checks();
+  }
+  for (auto& env : envs) {
+    std::string missing = env.missing_cases();
+    if (!missing.empty()) {
+      std::printf("FAIL %s: dut %d: %s\n", name, env.dut(), missing.c_str());
+      return 1;
+    }
   }
   std::printf("PASS %s (%llu checks, %ld cycles)\n", name, static_cast<unsigned long long>(checks),
               cycle);

@@ -22,6 +22,9 @@ module tb_seq
     input  logic [1:0][      1:0][     BlockW-1:0] piece_data,
     input  logic [1:0][      1:0][PieceBytesW-1:0] piece_bytes,
     input  logic [1:0][      1:0]                  piece_fail,
+    input  logic [1:0][      1:0]                  piece_hold,
+    input  logic [1:0][      1:0]                  piece_tail,
+    input  logic [1:0][      1:0]                  piece_out_last,
 
     input  logic [1:0]               tq_valid,
     output logic [1:0]               tq_ready,
@@ -69,7 +72,16 @@ module tb_seq
     output logic [1:0][1:0][       CtxW-1:0] eg_ctx,
     output logic [1:0][1:0]                  eg_fail,
     output logic [1:0][1:0]                  eg_chunk_last,
+    output logic [1:0][1:0]                  eg_hold,
+    output logic [1:0][1:0]                  eg_tail,
+    output logic [1:0][1:0]                  eg_recomb,
     input  logic [1:0][1:0]                  credit,
+
+    input  logic [1:0]             recomb_valid,
+    output logic [1:0]             recomb_ready,
+    input  logic [1:0][BlockW-1:0] recomb_block,
+    input  logic [1:0]             recomb_fail,
+    input  logic [1:0]             cts_credit,
 
     output logic [1:0]               err_valid,
     output logic [1:0][    CtxW-1:0] err_ctx,
@@ -88,7 +100,7 @@ module tb_seq
     tweak_rec_t init_rec;
     key_rsp_t key;
     logic [Lanes-1:0] seq_eg_valid;
-    out_piece_t [Lanes-1:0] seq_eg_piece;
+    seq_piece_t [Lanes-1:0] seq_eg_piece;
     logic seq_err_valid;
     err_rpt_t err;
 
@@ -105,12 +117,18 @@ module tb_seq
       assign piece[lane].data = piece_data[dut][lane];
       assign piece[lane].bytes = piece_bytes[dut][lane];
       assign piece[lane].fail = piece_fail[dut][lane];
+      assign piece[lane].hold = piece_hold[dut][lane];
+      assign piece[lane].tail = piece_tail[dut][lane];
+      assign piece[lane].out_last = piece_out_last[dut][lane];
       assign eg_valid[dut][lane] = seq_eg_valid[lane];
       assign eg_data[dut][lane] = seq_eg_piece[lane].data;
       assign eg_bytes[dut][lane] = seq_eg_piece[lane].bytes;
       assign eg_ctx[dut][lane] = seq_eg_piece[lane].ctx;
       assign eg_fail[dut][lane] = seq_eg_piece[lane].fail;
       assign eg_chunk_last[dut][lane] = seq_eg_piece[lane].chunk_last;
+      assign eg_hold[dut][lane] = seq_eg_piece[lane].hold;
+      assign eg_tail[dut][lane] = seq_eg_piece[lane].tail;
+      assign eg_recomb[dut][lane] = seq_eg_piece[lane].recomb;
     end
 
     for (genvar lane = Lanes; lane < 2; lane++) begin : g_absent
@@ -120,6 +138,9 @@ module tb_seq
       assign eg_ctx[dut][lane] = '0;
       assign eg_fail[dut][lane] = 1'b0;
       assign eg_chunk_last[dut][lane] = 1'b0;
+      assign eg_hold[dut][lane] = 1'b0;
+      assign eg_tail[dut][lane] = 1'b0;
+      assign eg_recomb[dut][lane] = 1'b0;
     end
 
     assign entry.tweak = tq_tweak[dut];
@@ -181,8 +202,13 @@ module tb_seq
         .twk_seq_lane_key256(tl_key256[dut]),
         .seq_twk_lane_valid (tlo_valid[dut]),
         .seq_twk_lane_block (tlo_block[dut]),
-        .seq_eg_valid       (seq_eg_valid),
-        .seq_eg_piece       (seq_eg_piece),
+        .seq_cts_valid       (seq_eg_valid),
+        .seq_cts_piece       (seq_eg_piece),
+        .cts_seq_recomb_valid(recomb_valid[dut]),
+        .seq_cts_recomb_ready(recomb_ready[dut]),
+        .cts_seq_recomb_block(recomb_block[dut]),
+        .cts_seq_recomb_fail (recomb_fail[dut]),
+        .cts_seq_credit      (cts_credit[dut]),
         .eg_seq_credit      (credit[dut][CreditW-1:0]),
         .seq_reg_err_valid  (seq_err_valid),
         .seq_reg_err        (err)
