@@ -415,7 +415,23 @@ into the lanes, and a failed piece enters as zeros with a zero key. A chunk's
 first group that finds its own context's chunk end in stage 2 takes the
 record from there, because the record buffer sees that write only after the
 read. A 28-stage tweak delay line beside each lane supplies the post-XOR. A
-group accepted in cycle ``t`` leaves on ``seq_eg`` in cycle ``t+31``.
+group accepted in cycle ``t`` leaves on ``seq_cts`` in cycle ``t+31``.
+
+A tail enters its lane as a marker with a zero block and a zero key, and
+needs no key of its own. When it issues, a side register keeps its bytes,
+its tweak, its context and its unit's slot, generation, key size, namespace
+and epoch, and at the lane exit the marker picks its bytes up again. From
+that cycle on, stage 2 issues nothing and stage 0 keeps one credit back. We
+read the key for the offered recombined block in one cycle and take it in
+the next, when that cycle brings no tweak request and a credit is left, so
+the block enters lane 0 alone and leaves on ``seq_cts`` 29 cycles after the
+handshake. The small build leaves the following cycle empty as well, for
+``C_m``. A recombined block that fails its key check reports code 13 and
+takes one more cycle, in which every stage holds and we write a failed
+tweak record for its context, set the failed bit of the running state when
+that state is still its I/O's, and fail a group of its context that waits
+in stage 2. Later groups of the I/O then find the failure through the usual
+record and running-state paths.
 
 AES lanes
 ~~~~~~~~~
@@ -433,6 +449,26 @@ block's key (backward in the decrypt lane) and consecutive blocks can change
 key and size with no bubble. AES-128 blocks take their final round in round
 10 and pass unchanged through rounds 11 to 14. The S-boxes invert in
 GF((2^4)^2), with the affine map folded into the basis changes.
+
+Ciphertext stealing
+~~~~~~~~~~~~~~~~~~~
+
+``sj_cts`` sits between the sequencer and egress of each direction. Normal
+pieces pass through on their own lane with no register. A held block is
+written into the steal record, a ``steal_rec_t`` per context in a 1R1W RAM
+behind the same write buffer as the other records, and a context bit in
+flops marks it as parked. Its credit goes back in the same cycle. A tail
+reads the record in the cycle it arrives, so a held block beside it on lane 0
+or one still in the write buffer is found. One cycle later we join the two
+into the recombined block and keep ``C_m``, and the cycle after that the
+offer is valid. The same unit serves both directions because they differ
+only in the tweaks.
+
+A tail whose context has no parked block, which can only happen after a
+reset, offers a failed pair, so nothing from before the reset leaves. A
+failed pair offers zeros, and a failed ``C_m`` leaves as zeros too. Only one
+stealing pair is out in a direction at a time, so one register holds
+``C_m``.
 
 Egress
 ~~~~~~
