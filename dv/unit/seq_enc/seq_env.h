@@ -1141,7 +1141,7 @@ class Env {
     int slot_count = coin(70) ? 1 : 2 + pick(3);
     for (int i = 0; i < slot_count; i++) rotation.push_back(pick(16));
     if (coin(phase_.fault_rate)) rotation.push_back(16 + pick(4));
-    if (io.victim_ns < 0 && coin(2 * phase_.fault_rate)) {
+    if (io.victim_ns < 0 && coin(io.steal ? 25 : 2 * phase_.fault_rate)) {
       for (int s = 20; s < 28; s++) {
         if (!slot_busy_[s]) {
           io.victim_slot = s;
@@ -1327,7 +1327,9 @@ class Env {
       else count = 41 + pick(std::max(1, phase_.max_chunk - 40));
     }
     count = std::min(count, left);
-    if (io.steal && !force_count && coin(30)) {
+    // A victim slot changes between a held block and its tail now and then
+    bool split_pair = io.victim_slot >= 0 && io.chunks + 1 == io.action_chunk;
+    if (io.steal && !force_count && (split_pair || coin(30))) {
       for (int p = io.next; p < io.pieces; p++) {
         if ((io.j0 + p) % io.unit_blocks == io.steal_m - 1) {
           count = p - io.next + 1;
@@ -1426,6 +1428,7 @@ class Env {
         model_group(io, unit, group);
         io.next += group.count;
         io.generated += group.count;
+        for (int l = 0; l < group.count; l++) io.generated += group.tail[l];
         first_group = false;
         first_of_segment = false;
         pending_.push_back(group);
