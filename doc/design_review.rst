@@ -110,8 +110,9 @@ exist yet says so.
      - hang
      - A parked block returns its credit at once and the recombined block
        takes a fresh one.
-     - not built: ciphertext stealing does not exist yet, and unit sizes
-       must be whole blocks
+     - ``unit-seq_enc``, ``unit-seq_dec``, ``unit-cts``, ``unit-cts_l2``, and
+       the assertion ``credits_home_when_empty`` of ``sj_credit_chk`` in every
+       top-level test. No top-level test sends units with a tail yet.
    * - DR12
      - Chunks X1, Y (one block) and X2 with no bubble. X2's tweak record is
        read before X1's final tweak is written, and matching only at read
