@@ -5,22 +5,22 @@ module sj_credit_chk
     parameter  int Lanes        = 1,
     localparam int CreditCountW = $clog2(EgressDepth + 1)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [1:0]                           seq_s1_valid,
-    input logic [1:0]                           seq_s2_valid,
-    input logic [1:0]                           seq_wait,
-    input logic [1:0][CreditCountW-1:0]         seq_credit,
-    input logic [1:0][       Lanes-1:0]         seq_line_in_valid,
-    input logic [1:0][       Lanes-1:0]         seq_out_valid,
-    input logic [1:0]                           cts_read,
-    input logic [1:0]                           cts_offer,
-    input logic [1:0]                           cts_front,
-    input logic [1:0]                           cts_front_send,
-    input logic [1:0][                   31:0]  eg_ram_count,
-    input logic [1:0][                   31:0]  eg_read_count,
-    input logic [1:0][                   31:0]  eg_win_count,
-    input logic [1:0][                   31:0]  eg_credit
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [1:0]                   seq_s1_valid,
+    input logic [1:0]                   seq_s2_valid,
+    input logic [1:0]                   seq_wait,
+    input logic [1:0][CreditCountW-1:0] seq_credit,
+    input logic [1:0][       Lanes-1:0] seq_line_in_valid,
+    input logic [1:0][       Lanes-1:0] seq_out_valid,
+    input logic [1:0]                   cts_read,
+    input logic [1:0]                   cts_offer,
+    input logic [1:0]                   cts_front,
+    input logic [1:0]                   cts_front_send,
+    input logic [1:0][            31:0] eg_ram_count,
+    input logic [1:0][            31:0] eg_read_count,
+    input logic [1:0][            31:0] eg_win_count,
+    input logic [1:0][            31:0] eg_credit
 );
 
   for (genvar dir = 0; dir < 2; dir++) begin : g_dir
@@ -32,8 +32,8 @@ module sj_credit_chk
       if (!rst_n) begin
         in_lanes_q <= '0;
       end else begin
-        in_lanes_q <= in_lanes_q + 16'($countones(seq_line_in_valid[dir]))
-            - 16'($countones(seq_out_valid[dir]));
+        in_lanes_q <= in_lanes_q + 16'($countones(seq_line_in_valid[dir])) -
+            16'($countones(seq_out_valid[dir]));
       end
     end
 
@@ -55,24 +55,26 @@ endmodule
 bind sj_top sj_credit_chk #(
     .Lanes(Lanes)
 ) u_credit_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .seq_s1_valid     ({g_dir[1].u_seq.s1_valid_q, g_dir[0].u_seq.s1_valid_q}),
-    .seq_s2_valid     ({g_dir[1].u_seq.s2_valid_q, g_dir[0].u_seq.s2_valid_q}),
-    .seq_wait         ({g_dir[1].u_seq.wait_q, g_dir[0].u_seq.wait_q}),
-    .seq_credit       ({g_dir[1].u_seq.credit_q, g_dir[0].u_seq.credit_q}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_s1_valid({g_dir[1].u_seq.s1_valid_q, g_dir[0].u_seq.s1_valid_q}),
+    .seq_s2_valid({g_dir[1].u_seq.s2_valid_q, g_dir[0].u_seq.s2_valid_q}),
+    .seq_wait({g_dir[1].u_seq.wait_q, g_dir[0].u_seq.wait_q}),
+    .seq_credit({g_dir[1].u_seq.credit_q, g_dir[0].u_seq.credit_q}),
     .seq_line_in_valid({g_dir[1].u_seq.line_in_valid, g_dir[0].u_seq.line_in_valid}),
-    .seq_out_valid    ({g_dir[1].u_seq.eg_valid_q, g_dir[0].u_seq.eg_valid_q}),
-    .cts_read         ({g_dir[1].u_cts.read_q, g_dir[0].u_cts.read_q}),
-    .cts_offer        ({g_dir[1].u_cts.offer_valid_q, g_dir[0].u_cts.offer_valid_q}),
-    .cts_front        ({g_dir[1].u_cts.front_valid_q, g_dir[0].u_cts.front_valid_q}),
-    .cts_front_send   ({g_dir[1].u_cts.front_send_q, g_dir[0].u_cts.front_send_q}),
-    .eg_ram_count     ({32'(g_dir[1].u_egress.u_buf.ram_count_q),
-                        32'(g_dir[0].u_egress.u_buf.ram_count_q)}),
-    .eg_read_count    ({32'(g_dir[1].u_egress.u_buf.read_count_q),
-                        32'(g_dir[0].u_egress.u_buf.read_count_q)}),
-    .eg_win_count     ({32'(g_dir[1].u_egress.u_buf.win_count_q),
-                        32'(g_dir[0].u_egress.u_buf.win_count_q)}),
-    .eg_credit        ({32'(g_dir[1].u_egress.u_buf.credit_q),
-                        32'(g_dir[0].u_egress.u_buf.credit_q)})
+    .seq_out_valid({g_dir[1].u_seq.eg_valid_q, g_dir[0].u_seq.eg_valid_q}),
+    .cts_read({g_dir[1].u_cts.read_q, g_dir[0].u_cts.read_q}),
+    .cts_offer({g_dir[1].u_cts.offer_valid_q, g_dir[0].u_cts.offer_valid_q}),
+    .cts_front({g_dir[1].u_cts.front_valid_q, g_dir[0].u_cts.front_valid_q}),
+    .cts_front_send({g_dir[1].u_cts.front_send_q, g_dir[0].u_cts.front_send_q}),
+    .eg_ram_count({
+      32'(g_dir[1].u_egress.u_buf.ram_count_q), 32'(g_dir[0].u_egress.u_buf.ram_count_q)
+    }),
+    .eg_read_count({
+      32'(g_dir[1].u_egress.u_buf.read_count_q), 32'(g_dir[0].u_egress.u_buf.read_count_q)
+    }),
+    .eg_win_count({
+      32'(g_dir[1].u_egress.u_buf.win_count_q), 32'(g_dir[0].u_egress.u_buf.win_count_q)
+    }),
+    .eg_credit({32'(g_dir[1].u_egress.u_buf.credit_q), 32'(g_dir[0].u_egress.u_buf.credit_q)})
 );

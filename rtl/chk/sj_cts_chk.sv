@@ -6,26 +6,26 @@ module sj_cts_chk
     parameter  int NumCtx = 64,
     localparam int IndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic       [       Lanes-1:0] seq_cts_valid,
-    input seq_piece_t [       Lanes-1:0] seq_cts_piece,
-    input logic                          cts_seq_recomb_valid,
-    input logic                          seq_cts_recomb_ready,
-    input logic       [      BlockW-1:0] cts_seq_recomb_block,
-    input logic                          cts_seq_recomb_fail,
-    input logic       [       Lanes-1:0] cts_eg_valid,
-    input out_piece_t [       Lanes-1:0] cts_eg_piece,
-    input logic                          hold_fire,
-    input logic       [        CtxW-1:0] hold_ctx,
-    input logic                          tail_fire,
-    input logic       [        CtxW-1:0] tail_ctx,
-    input logic                          recomb_fire,
-    input logic                          read_q,
-    input logic                          front_valid_q,
-    input logic                          front_send_q,
-    input logic       [        CtxW-1:0] front_ctx_q,
-    input logic       [      NumCtx-1:0] held_q
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic       [ Lanes-1:0] seq_cts_valid,
+    input seq_piece_t [ Lanes-1:0] seq_cts_piece,
+    input logic                    cts_seq_recomb_valid,
+    input logic                    seq_cts_recomb_ready,
+    input logic       [BlockW-1:0] cts_seq_recomb_block,
+    input logic                    cts_seq_recomb_fail,
+    input logic       [ Lanes-1:0] cts_eg_valid,
+    input out_piece_t [ Lanes-1:0] cts_eg_piece,
+    input logic                    hold_fire,
+    input logic       [  CtxW-1:0] hold_ctx,
+    input logic                    tail_fire,
+    input logic       [  CtxW-1:0] tail_ctx,
+    input logic                    recomb_fire,
+    input logic                    read_q,
+    input logic                    front_valid_q,
+    input logic                    front_send_q,
+    input logic       [  CtxW-1:0] front_ctx_q,
+    input logic       [NumCtx-1:0] held_q
 );
 
   logic busy;
@@ -36,7 +36,11 @@ module sj_cts_chk
   recomb_offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cts_seq_recomb_valid && !seq_cts_recomb_ready |=> cts_seq_recomb_valid
-        && $stable(cts_seq_recomb_block) && $stable(cts_seq_recomb_fail));
+        && $stable(
+      cts_seq_recomb_block
+  ) && $stable(
+      cts_seq_recomb_fail
+  ));
 
   recomb_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,8 +57,7 @@ module sj_cts_chk
 
   // A context parks one held block at a time
   hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_fire |-> !held_q[hold_ctx[IndexW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_fire |-> !held_q[hold_ctx[IndexW-1:0]]);
 
   // C_m leaves on its own cycle in the small build
   if (Lanes == 1) begin : g_small

@@ -103,8 +103,11 @@ module sj_xts_seq_chk
   end
 
   recomb_key_read_before :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    recomb_take && !recomb_piece_fail |-> $past(seq_km_rd) && ($past(seq_km_slot) == recomb_slot));
+  assert property (@(posedge clk) disable iff (!rst_n) recomb_take && !recomb_piece_fail |-> $past(
+      seq_km_rd
+  ) && ($past(
+      seq_km_slot
+  ) == recomb_slot));
 
   // Record write port
   write_back_taken :

@@ -8,8 +8,8 @@
 module sj_cts
   import sj_pkg::*;
 #(
-    parameter int Lanes = 1,
-    parameter int NumCtx = 64,
+    parameter  int Lanes  = 1,
+    parameter  int NumCtx = 64,
     localparam int IndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1
 ) (
     input logic clk,
@@ -86,8 +86,7 @@ module sj_cts
   logic [NumCtx-1:0] held_q;
   logic tail_found;
 
-  assign tail_found = held_q[tail_ctx[IndexW-1:0]]
-      || (hold_fire && (hold_ctx == tail_ctx));
+  assign tail_found = held_q[tail_ctx[IndexW-1:0]] || (hold_fire && (hold_ctx == tail_ctx));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,8 +264,7 @@ module sj_cts
       cts_eg_piece[lane].bytes = seq_cts_piece[lane].bytes;
       cts_eg_piece[lane].ctx = seq_cts_piece[lane].ctx;
       cts_eg_piece[lane].fail = seq_cts_piece[lane].fail;
-      cts_eg_piece[lane].chunk_last = seq_cts_piece[lane].chunk_last
-          && !seq_cts_piece[lane].recomb;
+      cts_eg_piece[lane].chunk_last = seq_cts_piece[lane].chunk_last && !seq_cts_piece[lane].recomb;
     end
     if (recomb_fire) begin
       cts_eg_piece[0].bytes = FullBytes;

@@ -291,11 +291,11 @@ module sj_repack
     out_in.group.idle        = seg_q.idle;
     out_in.lane_valid        = lane_emit;
     for (int i = 0; i < Lanes; i++) begin
-      out_in.piece[i].data  = stream[BlockW*i+:BlockW];
+      out_in.piece[i].data = stream[BlockW*i+:BlockW];
       out_in.piece[i].bytes = lane_emit[i] ? lane_len[i] : '0;
-      out_in.piece[i].fail  = lane_fail[i];
-      out_in.piece[i].hold  = 1'b0;
-      out_in.piece[i].tail  = 1'b0;
+      out_in.piece[i].fail = lane_fail[i];
+      out_in.piece[i].hold = 1'b0;
+      out_in.piece[i].tail = 1'b0;
       out_in.piece[i].out_last = seg_q.chunk_last && last_emit && lane_emit[i]
           && ((i == Lanes - 1) || !lane_emit[(i+1)%Lanes]);
     end

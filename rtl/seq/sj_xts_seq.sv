@@ -409,7 +409,7 @@ module sj_xts_seq
     for (int lane = 0; lane < Lanes; lane++) begin
       s1_count = s1_count + CreditW'(s1_q.lane_valid[lane]);
     end
-    s1_count = s1_count - CreditW'(s1_any_hold);
+    s1_count   = s1_count - CreditW'(s1_any_hold);
     next_tweak = lane_tweak[0];
     for (int lane = 1; lane <= Lanes; lane++) begin
       if (s1_count == CreditW'(lane)) begin
@@ -484,7 +484,7 @@ module sj_xts_seq
       s2_q.report <= 1'b0;
       s2_q.rec.failed <= 1'b1;
       for (int lane = 0; lane < Lanes; lane++) begin
-        s2_q.lane[lane].fail <= 1'b1;
+        s2_q.lane[lane].fail  <= 1'b1;
         s2_q.lane[lane].block <= '0;
       end
     end
