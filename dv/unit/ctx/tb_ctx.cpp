@@ -216,6 +216,11 @@ enum Cover {
   kCovOverrunHeld,
   kCovStartAtHeld,
   kCovStartMidEndTail,
+  kCovSplitStart,
+  kCovSplitAfterHeld,
+  kCovSplitInTail,
+  kCovUnalignedTail,
+  kCovBlockTail,
   kCovCount
 };
 
@@ -229,7 +234,8 @@ const char* const kCoverName[kCovCount] = {
     "jump-start",   "jump-last-block", "jump-top",     "jump-unit-end",
     "err-steal-split", "hold",         "tail",          "hold-and-tail",  "tail-own-chunk",
     "tail-split",   "chunk-ends-at-held", "held-only-last", "carry-only",  "overrun-held",
-    "start-at-held", "mid-start-tail-end"};
+    "start-at-held", "mid-start-tail-end", "split-start", "split-after-held", "split-in-tail",
+    "unaligned-tail", "block-tail"};
 
 class Bench {
  public:
@@ -984,6 +990,19 @@ class Bench {
       min_wait_[tailed] = std::min(min_wait_[tailed], wait);
       if (wait < (tailed ? 38 : 4)) fail(fmt("descriptor handshake after %ld cycles", wait));
       unsigned cause = model_->descriptor(desc_, freed);
+      if (cause == kRefuseNone && tailed && desc_.ns < num_ns_ && table_[desc_.ns].enable) {
+        const uint64_t ub = table_[desc_.ns].unit_bytes;
+        const uint64_t held_end = ub / 16 * 16;
+        const uint64_t start = 16ull * desc_.block;
+        const uint64_t end = (start + desc_.bytes - 1) % ub + 1;
+        cover_[kCovBlockTail] += start > ub;
+        if (start < ub) {
+          cover_[kCovSplitStart] += start == held_end;
+          cover_[kCovSplitAfterHeld] += start < held_end && end == held_end;
+          cover_[kCovSplitInTail] += start < held_end && end > held_end && end < ub;
+          cover_[kCovUnalignedTail] += start < held_end && end < held_end && end % 16 != 0;
+        }
+      }
       if (trace_) {
         std::printf("%ld desc ctx %u ns %u unit %016" PRIx64 " block %u bytes %u -> %u\n", cycle_, desc_.ctx,
                     desc_.ns, desc_.unit, desc_.block, desc_.bytes, cause);
