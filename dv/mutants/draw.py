@@ -97,7 +97,7 @@ def main():
     rows = table.read_text().splitlines() if table.exists() else []
     header = "id\tunit\tfile\tline\told\tnew\ttest"
     existing = {tuple(row.split("\t")[2:4]) for row in rows[1:]}
-    next_id = len(rows)
+    next_id = max((int(row.split("\t")[0][1:]) + 1 for row in rows[1:]), default=0)
 
     pool = [c for c in candidates(root, args.units) if (c[1], str(c[2])) not in existing]
     picked = []
