@@ -4,23 +4,26 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 COPT ?= -O1
+# The _Slow files (constructors and initial values) run once, so they compile at
+# -O0. At -O1 they took about half of a top-level build.
 VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal \
   -CFLAGS "$(COPT) -std=c++17 -I$(CURDIR)/dv/common" -LDFLAGS "-lcrypto" \
-  -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=$(COPT) OPT_GLOBAL=$(COPT)"
+  -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)"
 BUILDS := small large
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab mutants clean
+.PHONY: all ci lint test elab mutants mutants-check clean
 all: lint elab test
 
-# The CI gate; test binaries build four at a time. The formal target is not
-# part of it yet because the top-level order proof does not finish.
+# The CI gate. The tests run once, on the coverage builds, and count both as
+# the test result and for coverage. The formal target is not part of it yet
+# because the top-level order proof does not finish.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) -j4 JOBS=2 test
-	$(MAKE) mutants
+	$(MAKE) mutants-check
 	$(MAKE) coverage
+	$(MAKE) mutants
 
 # Lint every shipped build with Verilator -Wall and slang
 lint:
@@ -57,11 +60,19 @@ $(BUILD)/top_%/Vtb: FORCE
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -Mdir $(@D) -o Vtb \
 	  -f rtl/sj_$*.f -f dv/top/files.f $(wildcard rtl/chk/*.sv) $(wildcard $(CURDIR)/dv/top/*.cpp) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-test: $(addprefix $(BUILD)/unit/,$(addsuffix /Vtb,$(UNIT_TESTS))) $(addprefix $(BUILD)/top_,$(addsuffix /Vtb,$(TOP_BUILDS)))
-	@BUILD=$(BUILD) UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" bash dv/run_tests.sh
+BINARIES = $(addprefix $(BUILD)/top_,$(addsuffix /Vtb,$(TOP_BUILDS))) \
+  $(addprefix $(BUILD)/unit/,$(addsuffix /Vtb,$(UNIT_TESTS)))
+TEST_LIST = UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)"
+
+test:
+	@$(MAKE) -k -s -j $(JOBS) --no-print-directory $(BINARIES); \
+	BUILD=$(BUILD) $(TEST_LIST) bash dv/run_tests.sh
 
 mutants:
 	@BUILD=$(BUILD) bash dv/mutants/run.sh
+
+mutants-check:
+	@bash dv/mutants/run.sh check
 
 clean:
 	rm -rf $(BUILD)
@@ -69,16 +80,17 @@ clean:
 FORCE:
 
 # Line, branch and cover property coverage of every unit and top-level test, built in $(BUILD)/cov.
-# The coverage setup of the top level is one function of about 20000 calls, which takes gcc over
-# 20 minutes unless it is split.
+# The same run gives the test result, so a failing test fails this target too. The coverage setup
+# of the top level is one function of about 20000 calls, which takes gcc over 20 minutes unless it
+# is split.
 COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 $(CURDIR)/dv/coverage_dump.cpp \
   -LDFLAGS "-Wl,--wrap=_ZN13VerilatedSymsC2EP16VerilatedContext -Wl,--wrap=_ZN13VerilatedSymsD2Ev"
 .PHONY: coverage
 coverage:
-	@$(MAKE) -k -s -j 2 --no-print-directory BUILD=$(BUILD)/cov VFLAGS='$(VFLAGS) $(COV_FLAGS)' \
-	  $(addprefix $(BUILD)/cov/top_,$(addsuffix /Vtb,$(TOP_BUILDS))) \
-	  $(addprefix $(BUILD)/cov/unit/,$(addsuffix /Vtb,$(UNIT_TESTS))); \
-	BUILD=$(BUILD)/cov JOBS=$(JOBS) UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" python3 dv/coverage.py
+	@$(MAKE) -k -s -j $(JOBS) --no-print-directory BUILD=$(BUILD)/cov VFLAGS='$(VFLAGS) $(COV_FLAGS)' \
+	  $(subst $(BUILD)/,$(BUILD)/cov/,$(BINARIES)); \
+	BUILD=$(BUILD)/cov COVERAGE=1 $(TEST_LIST) bash dv/run_tests.sh; tests=$$?; \
+	BUILD=$(BUILD)/cov $(TEST_LIST) python3 dv/coverage.py && exit $$tests
 
 # SymbiYosys proofs in formal/, two engines at a time
 .PHONY: formal

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs every coverage-built test, merges the coverage and checks it against the goal.
+"""Merges the coverage that run_tests.sh wrote for every test and checks it against the goal.
 
 Lines and branches are verilator_coverage's own point types: a line point is one block of
 statements or one case item, and a branch point is one arm of an if or of a ?: operator. A point
@@ -7,7 +7,6 @@ is named by its file, line, column and kind, and is hit when any instance in any
 Files under rtl/chk/ count only for their cover properties.
 """
 import collections
-import concurrent.futures
 import os
 import subprocess
 import sys
@@ -17,7 +16,6 @@ from pathlib import Path
 GOAL = 90.0
 BUILD = Path(os.environ.get("BUILD", "build/cov"))
 WAIVERS = Path("dv/coverage_waivers.txt")
-TIMEOUT = 600
 
 
 def read_points(path):
@@ -33,50 +31,21 @@ def read_points(path):
     return points
 
 
-def run_test(name, binary, args):
-    data = BUILD / "data" / f"{name}.dat"
-    log = BUILD / "logs" / f"{name}.log"
-    if not binary.exists():
-        return name, "NOT-BUILT"
-    command = [str(binary), *args, "+verilator+seed+1", "+verilator+rand+reset+2",
-               f"+verilator+coverage+file+{data}"]
-    with open(log, "w") as out:
-        try:
-            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT).returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    if not data.exists():
-        return name, "NO-DATA"
-    return name, {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")
-
-
 def below_goal(hit, total):
     return not total or 100.0 * hit / total < GOAL
 
 
 def main():
     start = time.time()
-    for folder in ("data", "logs", "annotate"):
-        (BUILD / folder).mkdir(parents=True, exist_ok=True)
-        for old in (BUILD / folder).iterdir():
-            old.unlink()
+    (BUILD / "annotate").mkdir(parents=True, exist_ok=True)
+    for old in (BUILD / "annotate").iterdir():
+        old.unlink()
 
-    # Tests, named as make test names them
-    tests = [(f"unit-{u}", BUILD / "unit" / u / "Vtb", []) for u in os.environ["UNIT_TESTS"].split()]
-    for entry in os.environ["TOP_TESTS"].split():
-        build, test = entry.split(":")
-        tests.append((f"top-{build}-{test}", BUILD / f"top_{build}" / "Vtb", [f"+test={test}"]))
-    known = {line.split()[0] for line in open("dv/known_issues.txt")
-             if line.strip() and not line.startswith("#")}
-    with concurrent.futures.ThreadPoolExecutor(int(os.environ.get("JOBS", "2"))) as pool:
-        results = dict(pool.map(lambda test: run_test(*test), tests))
+    # Tests, named as run_tests.sh names them
+    tests = [f"unit-{u}" for u in os.environ["UNIT_TESTS"].split()]
+    tests += [f"top-{entry.replace(':', '-')}" for entry in os.environ["TOP_TESTS"].split()]
     report = []
-    for name, _, _ in tests:
-        status = results[name]
-        if status == "FAIL" and name in known:
-            status = results[name] = "KNOWN-FAIL"
-        report.append(f"{status} {name}" + ("" if status == "PASS" else f" (log {BUILD}/logs/{name}.log)"))
+    silent = [name for name in tests if not (BUILD / "data" / f"{name}.dat").exists()]
 
     # Merge with the tool, then count from the merged file
     data_files = sorted(str(path) for path in (BUILD / "data").glob("*.dat"))
@@ -153,8 +122,6 @@ def main():
                for (file, first, last, kind), used in waivers.items() if not used]
 
     # Verdict
-    statuses = collections.Counter(results.values())
-    report.append("tests: " + ", ".join(f"{count} {status}" for status, count in sorted(statuses.items())))
     problems = []
     if below_goal(*total[0:2]):
         problems.append(f"lines below {GOAL:.0f}%")
@@ -162,11 +129,10 @@ def main():
         problems.append(f"branches below {GOAL:.0f}%")
     if missed:
         problems.append(f"cover properties never hit: {len(missed)}")
-    broken = [name for name, status in results.items() if status in ("NOT-BUILT", "NO-DATA")]
-    if broken:
-        problems.append(f"no coverage data from {' '.join(broken)}")
+    if silent:
+        problems.append(f"no coverage data from {' '.join(silent)}")
     report.append(f"coverage {'FAIL: ' + ', '.join(problems) if problems else 'PASS'}"
-                  f" ({time.time() - start:.0f} s to run and merge)")
+                  f" ({time.time() - start:.0f} s to merge)")
     (BUILD / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 1 if problems else 0

@@ -2,28 +2,44 @@
 # Applies each mutant of a joined unit to a copy of the design and runs its
 # test there, several at a time. A mutant is killed when the test fails (a
 # mismatch, an assertion or the cycle watchdog). A build error is no kill
-# and fails the run, as does a survivor that is not waived.
+# and fails the run, as does a survivor that is not waived or a stale row.
+# "run.sh check" only checks that every row's old text is on its line.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=$(realpath -m "${BUILD:-build}")/mutants
 
+# Rows of joined units, oldest first
+rows() {
+  awk -F'\t' 'NR == FNR { joined[$1] = 1; next } FNR > 1 && ($2 in joined)' \
+    "$root/dv/mutants/joined.txt" "$table"
+}
+
+# A row whose old text is not on its line is stale. The text may have moved,
+# in which case the row takes the new line number, or gone, in which case the
+# row leaves the table.
+check() {
+  local id unit file line old new test current hits status=0
+  while IFS=$'\t' read -r id unit file line old new test; do
+    current=$(sed -n "${line}p" "$root/$file" 2> /dev/null | sed 's/^[[:space:]]*//')
+    [ "$current" = "$old" ] && continue
+    hits=$(grep -nxF -- "$old" <(sed 's/^[[:space:]]*//' "$root/$file" 2> /dev/null) | cut -d: -f1 | paste -sd,)
+    if [ -z "$hits" ]; then
+      echo "STALE $id $file:$line old text is gone, the row must leave the table"
+    else
+      echo "STALE $id $file:$line old text is now on line $hits, the row's line must be updated"
+    fi
+    status=1
+  done < <(rows)
+  return $status
+}
+
 one() {
-  local id=$1 unit file line old new test work current hits binary args spec
+  local id=$1 unit file line old new test work binary args spec
   IFS=$'\t' read -r _ unit file line old new test < <(grep -P "^$id\t" "$table")
   work=$build/$id
   rm -rf "$work"; mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$work/"
-
-  # A line that moved since the draw is found again by its text
-  current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
-    hits=$(grep -nxF -- "$old" <(sed 's/^[[:space:]]*//' "$work/$file") | cut -d: -f1)
-    if [ "$(echo "$hits" | grep -c .)" != 1 ]; then
-      echo "GONE $id $file:$line"; return
-    fi
-    line=$hits
-  fi
   python3 - "$work/$file" "$line" "$new" <<'PY'
 import sys
 path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
@@ -41,7 +57,7 @@ PY
     binary=build/top_${spec%%-*}/Vtb
     args="+test=${spec#*-} +verilator+seed+1 +verilator+rand+reset+2"
   fi
-  if ! make -C "$work" -s "$binary" BUILD=build JOBS=2 COPT=-O0 > "$work/build.log" 2>&1; then
+  if ! make -C "$work" -s "$binary" BUILD=build JOBS=1 COPT="${MUTANT_COPT:--O0}" > "$work/build.log" 2>&1; then
     echo "BROKEN $id $file:$line (does not build)"; return
   fi
   if (cd "$work" && timeout 900 "$binary" $args > run.log 2>&1); then
@@ -56,18 +72,19 @@ PY
   rm -rf "$work/build"
 }
 
-if [ "${1:-}" = one ]; then
-  one "$2"
-  exit 0
-fi
+case "${1:-}" in
+  one) one "$2"; exit 0 ;;
+  check) check; exit ;;
+esac
 
 mkdir -p "$build"
-ids=$(awk -F'\t' 'NR == FNR { joined[$1] = 1; next } FNR > 1 && ($2 in joined) { print $1 }' \
-  "$root/dv/mutants/joined.txt" "$table")
-printf '%s\n' $ids | xargs -P "${MUTANT_JOBS:-4}" -n 1 bash "$0" one | sort | tee "$build/summary.txt"
+check > "$build/stale.txt"
+ids=$(rows | awk -F'\t' '{ print $1 }' | grep -vxF -f <(awk '{ print $2 }' "$build/stale.txt"))
+printf '%s\n' $ids | xargs -P "${MUTANT_JOBS:-$(nproc)}" -n 1 bash "$0" one | cat "$build/stale.txt" - | sort | tee "$build/summary.txt"
 killed=$(grep -c '^KILLED' "$build/summary.txt")
 survived=$(grep -c '^SURVIVED' "$build/summary.txt")
 waived=$(grep -c '^WAIVED' "$build/summary.txt")
-broken=$(grep -c -E '^(BROKEN|GONE)' "$build/summary.txt")
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken or gone"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$killed" -gt 0 ]
+broken=$(grep -c '^BROKEN' "$build/summary.txt")
+stale=$(grep -c '^STALE' "$build/summary.txt")
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken, $stale stale"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$stale" -eq 0 ] && [ "$killed" -gt 0 ]
