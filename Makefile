@@ -7,7 +7,7 @@ COPT ?= -O1
 # The _Slow files (constructors and initial values) run once, so they compile at
 # -O0. At -O1 they took about half of a top-level build.
 VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS "$(COPT) -std=c++17 -I$(CURDIR)/dv/common" -LDFLAGS "-lcrypto" \
+  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/common" -LDFLAGS "-lcrypto" \
   -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)"
 BUILDS := small large
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
