@@ -221,10 +221,11 @@ When a test and the design disagree, check this list first.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and both top-level builds again
-in ``build/cov`` with Verilator line and user coverage, runs every unit and
+``make coverage`` builds every unit testbench and both top-level builds in
+``build/cov`` with Verilator line and user coverage, runs every unit and
 top-level test on the same seeds as ``make test``, and merges the results with
-``verilator_coverage --write``. The report goes to ``build/cov/report.txt`` and
+``verilator_coverage --write``. The same run gives the test result, so
+``make ci`` runs the tests only on these builds. The report goes to ``build/cov/report.txt`` and
 annotated sources to ``build/cov/annotate``.
 
 We count lines and branches the way ``verilator_coverage`` defines them. A
@@ -235,8 +236,8 @@ files such as ``sj_top.sv`` report none, and the figure says more about
 control flow than about datapath expressions. Files under ``rtl/chk/`` count
 only for their ``cover property`` statements, and there are none yet.
 
-The target fails when lines or branches over ``rtl/`` fall below 90%, when a
-cover property is never hit, or when a test has no binary or writes no data.
+The target fails when a test fails, when lines or branches over ``rtl/`` fall
+below 90%, when a cover property is never hit, or when a test writes no data.
 Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
 their reasons: state-case default arms that no encoding reaches, the alpha
 table's default arm, and an elaboration-time function of the scope resolver.

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Applies each mutant of a joined unit to a copy of the design and runs its
 # test there, several at a time. A mutant is killed when the test fails (a
-# mismatch, an assertion or the cycle watchdog). A build error is no kill
-# and fails the run, as does a survivor that is not waived or a stale row.
+# mismatch, an assertion or the cycle watchdog). A build error or a time-out
+# is no kill and fails the run, as does a survivor that is not waived or a
+# stale row. Mutants build like make test, one compile job each, because the
+# tests of an -O0 build ran about ten times slower.
 # "run.sh check" only checks that every row's old text is on its line.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -35,7 +37,7 @@ check() {
 }
 
 one() {
-  local id=$1 unit file line old new test work binary args spec
+  local id=$1 unit file line old new test work binary args spec status
   IFS=$'\t' read -r _ unit file line old new test < <(grep -P "^$id\t" "$table")
   work=$build/$id
   rm -rf "$work"; mkdir -p "$work"
@@ -57,17 +59,19 @@ PY
     binary=build/top_${spec%%-*}/Vtb
     args="+test=${spec#*-} +verilator+seed+1 +verilator+rand+reset+2"
   fi
-  if ! make -C "$work" -s "$binary" BUILD=build JOBS=1 COPT="${MUTANT_COPT:--O0}" > "$work/build.log" 2>&1; then
+  if ! make -C "$work" -s "$binary" BUILD=build JOBS=1 > "$work/build.log" 2>&1; then
     echo "BROKEN $id $file:$line (does not build)"; return
   fi
-  if (cd "$work" && timeout 900 "$binary" $args > run.log 2>&1); then
-    if grep -qP "^$id\t" "$root/dv/mutants/waived.txt" 2>/dev/null; then
-      echo "WAIVED $id $file:$line"
-    else
-      echo "SURVIVED $id $file:$line against $test"
-    fi
-  else
+  (cd "$work" && timeout 900 "$binary" $args > run.log 2>&1)
+  status=$?
+  if [ "$status" = 124 ]; then
+    echo "BROKEN $id $file:$line (time-out, no kill)"
+  elif [ "$status" != 0 ]; then
     echo "KILLED $id by $test"
+  elif grep -qP "^$id\t" "$root/dv/mutants/waived.txt" 2>/dev/null; then
+    echo "WAIVED $id $file:$line"
+  else
+    echo "SURVIVED $id $file:$line against $test"
   fi
   rm -rf "$work/build"
 }
