@@ -64,8 +64,9 @@ BINARIES = $(addprefix $(BUILD)/top_,$(addsuffix /Vtb,$(TOP_BUILDS))) \
   $(addprefix $(BUILD)/unit/,$(addsuffix /Vtb,$(UNIT_TESTS)))
 TEST_LIST = UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)"
 
+# nproc models at a time, two compile jobs each
 test:
-	@$(MAKE) -k -s -j $(JOBS) --no-print-directory $(BINARIES); \
+	@$(MAKE) -k -s -j $(JOBS) JOBS=2 --no-print-directory $(BINARIES); \
 	BUILD=$(BUILD) $(TEST_LIST) bash dv/run_tests.sh
 
 mutants:
@@ -87,7 +88,7 @@ COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 $(CURDIR)
   -LDFLAGS "-Wl,--wrap=_ZN13VerilatedSymsC2EP16VerilatedContext -Wl,--wrap=_ZN13VerilatedSymsD2Ev"
 .PHONY: coverage
 coverage:
-	@$(MAKE) -k -s -j $(JOBS) --no-print-directory BUILD=$(BUILD)/cov VFLAGS='$(VFLAGS) $(COV_FLAGS)' \
+	@$(MAKE) -k -s -j $(JOBS) JOBS=2 --no-print-directory BUILD=$(BUILD)/cov VFLAGS='$(VFLAGS) $(COV_FLAGS)' \
 	  $(subst $(BUILD)/,$(BUILD)/cov/,$(BINARIES)); \
 	BUILD=$(BUILD)/cov COVERAGE=1 $(TEST_LIST) bash dv/run_tests.sh; tests=$$?; \
 	BUILD=$(BUILD)/cov $(TEST_LIST) python3 dv/coverage.py && exit $$tests

@@ -103,9 +103,13 @@ the credit loop held both directions near 71%.
   proof at 4 contexts and 2 slots does not finish (no counterexample up to
   cycle 41, while a whole I/O needs about 80 cycles). `formal` is therefore
   not part of `make ci` yet. `doc/formal.rst` has the details.
-- `make ci` takes about 32 minutes without coverage on this machine's 8 cores,
-  above the half-hour aim, mostly for Verilator builds of models with several
-  AES lanes. Coverage adds about 20 minutes.
+- `make ci` has not been timed end to end on two cores. Before the changes
+  above it took about 52 minutes on 8 cores (32 without coverage), mostly for
+  Verilator builds of models with several AES lanes. It now builds every
+  model once instead of twice, and the small top-level build costs MIXSMALL of
+  CPU time instead of 444 s (`make build/top_small/Vtb`), but the large
+  top-level build, the unit builds and the mutants have not been measured
+  on two cores, so the two-hour CI limit is not yet shown to hold.
 - `make synth` fails on both builds: `sj_tweak_gen` keeps a 4,128-bit
   result delay line that the flow refuses as a memory, and port paths into
   `sj_regs` (`paddr` to `prdata`, -555 ps), `sj_ctx` (`desc_valid` to
@@ -132,13 +136,44 @@ make ci
 
 `make ci` runs `lint` (Verilator -Wall and slang on both builds), `elab`
 (Yosys reads both builds and fails on a latch, a combinational loop, an
-undriven or a multiply driven net), `test` (14 unit tests and 30 top-level
-tests over both builds, on fixed seeds with assertions on), `mutants` (the
-30 deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy
-of the design) and `coverage` (lines and branches of `rtl/`, at least 90%).
-`make formal` runs the SymbiYosys proofs in `formal/`. It needs Verilator 5,
-slang, Yosys with read_slang, SymbiYosys, and OpenSSL's libcrypto
-(`libssl-dev`). `.ci/run` installs the Debian packages and calls `make ci`.
+undriven or a multiply driven net), `mutants-check` (every row of the mutant
+table still finds its old text on its line), `coverage` and `mutants`.
+`coverage` builds the 14 unit testbenches and both top-level builds once,
+with line and user coverage, and runs the 14 unit tests and 30 top-level
+tests on fixed seeds with assertions on. That one run is the test result and
+the coverage result, and it fails on a failing test or when lines or branches
+of `rtl/` fall below 90%. `mutants` applies each of the 30 deliberate test
+bugs in `dv/mutants/mutants.tsv` to a copy of the design and rebuilds only
+the testbench its test needs. `make test` runs the same tests on builds
+without coverage. `make formal` runs the SymbiYosys proofs in `formal/`.
+
+The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, and
+OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
+and calls `make ci`. Builds, tests and mutants run `nproc` at a time, so CI
+sizes itself to the machine.
+
+Verilator's `_Slow` files (constructors and initial values) run once and are
+compiled at -O0, the rest at -O1 (`COPT`). Mutants build the same way with
+one compile job each. A mutant whose test runs into the 900-second time-out
+is reported as broken, not killed. We kept Verilator's default of one output group per build
+job, because compiling every split file on its own cost more CPU time.
+
+Build and run costs were measured on two cores (`taskset -c 0,1`) of a shared
+machine, so we give CPU time (user plus system) and not wall time:
+
+| what | CPU time | measured by |
+|---|---|---|
+| small top-level build, everything at -O1 (before) | 444 s | `make build/top_small/Vtb` |
+| small top-level build, `_Slow` files at -O0 | MIXSMALL | `make build/top_small/Vtb` |
+| small top-level build, every file compiled alone (`--output-groups 0`) | 533 s | `make build/top_small/Vtb` |
+| small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
+| the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
+| `top-small-basic_enc`, -O1 and -O0 builds | 1.0 s and 11.5 s | the same |
+| one mutant on the jump unit (M23) | 37 s | `dv/mutants/run.sh one M23` |
+
+The -O0 build halves the top-level build but makes the tests about ten times
+slower, so only the `_Slow` files use it. The tweak unit test alone used over
+250 s of CPU time on an -O0 mutant build.
 
 The mutant table lists deliberate test bugs. They are applied to copies of
 the design only, never to the product, and a mutant counts as killed when its
