@@ -79,7 +79,7 @@ and the commit refuses other sizes), and abort (`CTX_ABORT` answers
 | throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 99.1%, dec 99.2% | `make test` (`top-large-throughput_large_4k`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic | at most 96 cycles | 38 | | `make test` (`top-small-zeroize_traffic`) |
-| mutants killed | 30, at most 2 waived | 29 killed, 1 waived (M28, a line that drives nothing while abort is not built) | | `make mutants` |
+| mutants killed | 30, at most 2 waived | 29 killed, 1 waived on the earlier table; M28 has since left it, and M30, drawn in its place, survives `unit-tweak` | | `make mutants`, `dv/mutants/run.sh one M30` |
 | line and branch coverage of `rtl/` | 90% | 517 of 525 lines, 684 of 688 branches before waivers; 100% after 12 waived points | | `make coverage` |
 
 The large-build figures were measured with `EgressDepth` at 80 pieces; at 48
@@ -103,13 +103,17 @@ the credit loop held both directions near 71%.
   proof at 4 contexts and 2 slots does not finish (no counterexample up to
   cycle 41, while a whole I/O needs about 80 cycles). `formal` is therefore
   not part of `make ci` yet. `doc/formal.rst` has the details.
+- Mutant M30 (`twk_reg_err_valid` asserted on every record write) survives
+  `unit-tweak`, so `make mutants` fails until the tweak testbench checks the
+  error report.
 - `make ci` has not been timed end to end on two cores. Before the changes
   above it took about 52 minutes on 8 cores (32 without coverage), mostly for
   Verilator builds of models with several AES lanes. It now builds every
-  model once instead of twice, and the small top-level build costs MIXSMALL of
-  CPU time instead of 444 s (`make build/top_small/Vtb`), but the large
-  top-level build, the unit builds and the mutants have not been measured
-  on two cores, so the two-hour CI limit is not yet shown to hold.
+  model once instead of twice, and compiling the `_Slow` files at -O0 should
+  bring the small top-level build from 444 s to about 240 s of CPU time
+  (estimated from the compile groups in the table under Test command). The
+  large top-level build, the unit builds and the mutants have not been
+  measured on two cores, so the two-hour CI limit is not yet shown to hold.
 - `make synth` fails on both builds: `sj_tweak_gen` keeps a 4,128-bit
   result delay line that the flow refuses as a memory, and port paths into
   `sj_regs` (`paddr` to `prdata`, -555 ps), `sj_ctx` (`desc_valid` to
@@ -164,7 +168,8 @@ machine, so we give CPU time (user plus system) and not wall time:
 | what | CPU time | measured by |
 |---|---|---|
 | small top-level build, everything at -O1 (before) | 444 s | `make build/top_small/Vtb` |
-| small top-level build, `_Slow` files at -O0 | MIXSMALL | `make build/top_small/Vtb` |
+| one of the two `_Slow` compile groups of that build, -O1 and -O0 | 137 s and 32 s | g++ on the group file that `make build/top_small/Vtb` writes |
+| one of the two fast compile groups, -O1 and -O0 | 123 s and 40 s | the same |
 | small top-level build, every file compiled alone (`--output-groups 0`) | 533 s | `make build/top_small/Vtb` |
 | small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
 | the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
