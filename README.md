@@ -174,11 +174,12 @@ machine, so we give CPU time (user plus system) and not wall time:
 | small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
 | the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
 | `top-small-basic_enc`, -O1 and -O0 builds | 1.0 s and 11.5 s | the same |
-| one mutant on the jump unit (M23) | 37 s | `dv/mutants/run.sh one M23` |
+| one mutant on the jump unit (M23), -O0 build | 37 s | `dv/mutants/run.sh one M23` |
+| one mutant on the tweak unit (M30), -O0 build and `_Slow`-only -O0 build | 459 s and 354 s | `dv/mutants/run.sh one M30` |
 
 The -O0 build halves the top-level build but makes the tests about ten times
-slower, so only the `_Slow` files use it. The tweak unit test alone used over
-250 s of CPU time on an -O0 mutant build.
+slower, so only the `_Slow` files use it. On the tweak unit a mutant costs
+less with the faster test, even though its build takes longer.
 
 The mutant table lists deliberate test bugs. They are applied to copies of
 the design only, never to the product, and a mutant counts as killed when its
