@@ -172,6 +172,7 @@ machine, so we give CPU time (user plus system) and not wall time:
 | one of the two fast compile groups, -O1 and -O0 | 123 s and 40 s | the same |
 | small top-level build, every file compiled alone (`--output-groups 0`) | 533 s | `make build/top_small/Vtb` |
 | small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
+| unit builds, `_Slow` files at -O0 | `aes_enc` 175 s, `aes_dec` 167 s, `ctx` 47 s, `jump` 32 s, `egress`, `egress_l2`, `ingress` and `ingress_l2` 20 to 24 s each | `make build/unit/<name>/Vtb` |
 | the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
 | `top-small-basic_enc`, -O1 and -O0 builds | 1.0 s and 11.5 s | the same |
 | one mutant on the jump unit (M23), -O0 build | 37 s | `dv/mutants/run.sh one M23` |
