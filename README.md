@@ -79,7 +79,7 @@ and the commit refuses other sizes), and abort (`CTX_ABORT` answers
 | throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 99.1%, dec 99.2% | `make test` (`top-large-throughput_large_4k`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic | at most 96 cycles | 38 | | `make test` (`top-small-zeroize_traffic`) |
-| mutants killed | 30, at most 2 waived | 29 killed, 1 waived (M28, a line that drives nothing while abort is not built) | | `make mutants` |
+| mutants killed | 30, at most 2 waived | 29 killed, 1 waived on the earlier table; M28 has since left it, and M30, drawn in its place, survives `unit-tweak` | | `make mutants`, `dv/mutants/run.sh one M30` |
 | line and branch coverage of `rtl/` | 90% | 517 of 525 lines, 684 of 688 branches before waivers; 100% after 12 waived points | | `make coverage` |
 
 The large-build figures were measured with `EgressDepth` at 80 pieces; at 48
@@ -103,9 +103,17 @@ the credit loop held both directions near 71%.
   proof at 4 contexts and 2 slots does not finish (no counterexample up to
   cycle 41, while a whole I/O needs about 80 cycles). `formal` is therefore
   not part of `make ci` yet. `doc/formal.rst` has the details.
-- `make ci` takes about 32 minutes without coverage on this machine's 8 cores,
-  above the half-hour aim, mostly for Verilator builds of models with several
-  AES lanes. Coverage adds about 20 minutes.
+- Mutant M30 (`twk_reg_err_valid` asserted on every record write) survives
+  `unit-tweak`, so `make mutants` fails until the tweak testbench checks the
+  error report.
+- `make ci` has not been timed end to end on two cores. Before the changes
+  above it took about 52 minutes on 8 cores (32 without coverage), mostly for
+  Verilator builds of models with several AES lanes. It now builds every
+  model once instead of twice, and compiling the `_Slow` files at -O0 should
+  bring the small top-level build from 444 s to about 240 s of CPU time
+  (estimated from the compile groups in the table under Test command). The
+  large top-level build, the unit builds and the mutants have not been
+  measured on two cores, so the two-hour CI limit is not yet shown to hold.
 - `make synth` fails on both builds: `sj_tweak_gen` keeps a 4,128-bit
   result delay line that the flow refuses as a memory, and port paths into
   `sj_regs` (`paddr` to `prdata`, -555 ps), `sj_ctx` (`desc_valid` to
@@ -132,13 +140,47 @@ make ci
 
 `make ci` runs `lint` (Verilator -Wall and slang on both builds), `elab`
 (Yosys reads both builds and fails on a latch, a combinational loop, an
-undriven or a multiply driven net), `test` (14 unit tests and 30 top-level
-tests over both builds, on fixed seeds with assertions on), `mutants` (the
-30 deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy
-of the design) and `coverage` (lines and branches of `rtl/`, at least 90%).
-`make formal` runs the SymbiYosys proofs in `formal/`. It needs Verilator 5,
-slang, Yosys with read_slang, SymbiYosys, and OpenSSL's libcrypto
-(`libssl-dev`). `.ci/run` installs the Debian packages and calls `make ci`.
+undriven or a multiply driven net), `mutants-check` (every row of the mutant
+table still finds its old text on its line), `coverage` and `mutants`.
+`coverage` builds the 14 unit testbenches and both top-level builds once,
+with line and user coverage, and runs the 14 unit tests and 30 top-level
+tests on fixed seeds with assertions on. That one run is the test result and
+the coverage result, and it fails on a failing test or when lines or branches
+of `rtl/` fall below 90%. `mutants` applies each of the 30 deliberate test
+bugs in `dv/mutants/mutants.tsv` to a copy of the design and rebuilds only
+the testbench its test needs. `make test` runs the same tests on builds
+without coverage. `make formal` runs the SymbiYosys proofs in `formal/`.
+
+The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, and
+OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
+and calls `make ci`. Builds, tests and mutants run `nproc` at a time, so CI
+sizes itself to the machine.
+
+Verilator's `_Slow` files (constructors and initial values) run once and are
+compiled at -O0, the rest at -O1 (`COPT`). Mutants build the same way with
+one compile job each. A mutant whose test runs into the 900-second time-out
+is reported as broken, not killed. We kept Verilator's default of one output group per build
+job, because compiling every split file on its own cost more CPU time.
+
+Build and run costs were measured on two cores (`taskset -c 0,1`) of a shared
+machine, so we give CPU time (user plus system) and not wall time:
+
+| what | CPU time | measured by |
+|---|---|---|
+| small top-level build, everything at -O1 (before) | 444 s | `make build/top_small/Vtb` |
+| one of the two `_Slow` compile groups of that build, -O1 and -O0 | 137 s and 32 s | g++ on the group file that `make build/top_small/Vtb` writes |
+| one of the two fast compile groups, -O1 and -O0 | 123 s and 40 s | the same |
+| small top-level build, every file compiled alone (`--output-groups 0`) | 533 s | `make build/top_small/Vtb` |
+| small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
+| unit builds, `_Slow` files at -O0 | `aes_enc` 175 s, `aes_dec` 167 s, `ctx` 47 s, `jump` 32 s, `egress`, `egress_l2`, `ingress` and `ingress_l2` 20 to 24 s each | `make build/unit/<name>/Vtb` |
+| the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
+| `top-small-basic_enc`, -O1 and -O0 builds | 1.0 s and 11.5 s | the same |
+| one mutant on the jump unit (M23), -O0 build | 37 s | `dv/mutants/run.sh one M23` |
+| one mutant on the tweak unit (M30), -O0 build and `_Slow`-only -O0 build | 459 s and 354 s | `dv/mutants/run.sh one M30` |
+
+The -O0 build halves the top-level build but makes the tests about ten times
+slower, so only the `_Slow` files use it. On the tweak unit a mutant costs
+less with the faster test, even though its build takes longer.
 
 The mutant table lists deliberate test bugs. They are applied to copies of
 the design only, never to the product, and a mutant counts as killed when its
