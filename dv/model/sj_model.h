@@ -710,6 +710,12 @@ class Model {
   // Key material of a valid slot, for tests that check a slot by traffic
   const Bytes& slot_key(uint32_t slot) const { return slots_[slot].key; }
 
+  // Scoreboard hook for commands that meet traffic. Which pieces a command fails depends on the
+  // cycle, so after such an I/O the testbench sets the code it decided the context holds.
+  void set_ctx_error(uint32_t ctx, uint32_t code) {
+    if (ctx < build_.num_ctx) err_[ctx] = code;
+  }
+
  private:
   struct TweakSnap {
     bool ok = false;

@@ -14,6 +14,11 @@ namespace {
 
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint64_t kApbTimeout = 64;
+// Descriptor intake reads the namespace up to about 44 cycles before the handshake, so an I/O
+// accepted this soon after a command finished may still have seen the old state
+constexpr uint64_t kExposeMargin = 64;
+// No command runs longer than this, which bounds the search for commands that meet an I/O
+constexpr uint64_t kCommandSpan = 100000;
 
 std::string format(const char* fmt, ...) {
   char text[512];
@@ -81,6 +86,11 @@ Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
       model_(build_),
       rng_(seed) {
   ctx_free_cycle_.assign(build_.num_ctx, 0);
+  tracks_.resize(build_.num_ctx);
+  ctx_codes_.resize(build_.num_ctx);
+  slot_keys_.resize(build_.num_slots);
+  ns_known_.assign(build_.num_ns, false);
+  ns_cfg_.resize(build_.num_ns);
   trace_ = context->commandArgsPlusMatch("trace")[0] != '\0';
   keep_going_ = context->commandArgsPlusMatch("keep_going")[0] != '\0';
   Vsj_top& t = *top_;
@@ -155,6 +165,7 @@ void Env::step() {
     sample_ingress(kDec);
     sample_apb();
   }
+  if (irq_watch_ && top_->irq && irq_seen_ == UINT64_MAX) irq_seen_ = cycle_;
   if (apb_phase_ == 1 && rst_n_) apb_phase_ = 2;
 
   top_->clk = 1;
@@ -215,6 +226,11 @@ void Env::assert_reset() {
   timing_data_[kDec].clear();
   clear_agents();
   model_.reset();
+  for (auto& io : tracks_) io = IoTrack{};
+  for (auto& codes : ctx_codes_) codes.clear();
+  for (auto& keys : slot_keys_) keys.clear();
+  std::fill(ns_known_.begin(), ns_known_.end(), false);
+  commands_.clear();
   model_.set_kek(kek_.empty() ? Bytes(32, 0).data() : kek_.data(), kek_valid_);
 }
 
@@ -226,6 +242,7 @@ void Env::clear_agents() {
     ingress_[dir].beat = 0;
     ingress_[dir].valid = false;
     egress_[dir].expected.clear();
+    egress_[dir].tracked.clear();
     egress_[dir].beat = 0;
   }
   desc_queue_.clear();
@@ -299,12 +316,33 @@ void Env::sample_ingress(int dir) {
     if (chunk.wait_desc >= 0) first_beat_[chunk.wait_desc] = cycle_;
     sj::ExpectedChunk expected = model_.chunk(chunk.in);
     ing.serial = expected.serial;
+    ing.tracked = false;
+    const uint32_t ctx = chunk.in.ctx;
+    if (ctx < build_.num_ctx && chunk.in.bytes >= 1 && chunk.in.bytes <= sj::kMaxChunkBytes) {
+      IoTrack& io = tracks_[ctx];
+      if (io.active && io.desc.dir == dir && io.in.size() + chunk.in.bytes <= io.desc.bytes) {
+        ing.tracked = true;
+        ing.track_base = io.in.size();
+        io.in.insert(io.in.end(), chunk.in.data.begin(),
+                     chunk.in.data.begin() + static_cast<long>(chunk.in.bytes));
+        io.in_cycle.resize(io.in.size(), 0);
+      }
+    }
     if (trace_) {
       std::printf("%" PRIu64 " %s in  chunk %" PRIu64 " ctx %u bytes %u -> egress %u%s\n", cycle_,
                   dir_name(dir), expected.serial, chunk.in.ctx, chunk.in.bytes, expected.bytes,
                   expected.io_end ? " io_end" : "");
     }
-    if (expected.bytes > 0) egress_[dir].expected.push_back(std::move(expected));
+    if (expected.bytes > 0) {
+      egress_[dir].expected.push_back(std::move(expected));
+      egress_[dir].tracked.push_back(ing.tracked);
+    }
+  }
+  if (ing.tracked) {
+    IoTrack& io = tracks_[chunk.in.ctx];
+    size_t from = ing.track_base + ing.beat * kBeatBytes;
+    size_t to = std::min(ing.track_base + chunk.in.bytes, from + kBeatBytes);
+    for (size_t i = from; i < to && i < io.in_cycle.size(); i++) io.in_cycle[i] = cycle_;
   }
   if (timing_) timing_data_[dir][ing.serial].in_cycles.push_back(cycle_);
   ingress_beats_[dir]++;
@@ -358,6 +396,10 @@ void Env::sample_egress(int dir) {
                 dir_name(dir), ctx, bytes, last, error, io_end));
   }
   const sj::ExpectedChunk& e = eg.expected.front();
+  IoTrack* io = eg.tracked.front() ? &tracks_[e.ctx] : nullptr;
+  if (io != nullptr) update_exposure(*io);
+  // Data and error flags of an I/O that met a command are judged by the command rule at io_end
+  const bool relaxed = io != nullptr && io->exposed;
   const size_t k = eg.beat;
   const size_t beats = (e.bytes + kBeatBytes - 1) / kBeatBytes;
   const std::string where = format("%s egress ctx %u chunk %" PRIu64 " beat %zu of %zu",
@@ -379,8 +421,17 @@ void Env::sample_egress(int dir) {
       want_error = want_error || e.fail[pos] != 0;
     }
   }
-  if (error != want_error) differs("tuser_error", want_error, error);
-  if (data != want) {
+  if (relaxed) {
+    for (size_t i = 0; i < static_cast<size_t>(kBeatBytes); i++) {
+      if (k * kBeatBytes + i >= e.bytes && data[i] != 0) {
+        mismatch(where + format(": byte %zu past the end of the chunk is 0x%02x", i, data[i]));
+        break;
+      }
+    }
+  } else if (error != want_error) {
+    differs("tuser_error", want_error, error);
+  }
+  if (!relaxed && data != want) {
     size_t first = 0;
     while (data[first] == want[first]) first++;
     mismatch(where + format(": tdata byte %zu expected %s seen %s", first,
@@ -395,6 +446,13 @@ void Env::sample_egress(int dir) {
     sink.insert(sink.end(), data.begin(), data.begin() + static_cast<long>(valid));
   }
   if (timing_) timing_data_[dir][e.serial].out_cycles.push_back(cycle_);
+  if (io != nullptr) {
+    size_t valid = std::min<size_t>(kBeatBytes, e.bytes - k * kBeatBytes);
+    io->out.insert(io->out.end(), data.begin(), data.begin() + static_cast<long>(valid));
+    io->out_cycle.resize(io->out.size(), cycle_);
+    io->out_beat.resize(io->out.size(), egress_beats_[dir]);
+    io->out_error.resize(io->out.size(), error ? 1 : 0);
+  }
 
   eg.beat++;
   if (eg.beat == beats && trace_) {
@@ -403,10 +461,12 @@ void Env::sample_egress(int dir) {
   }
   if (eg.beat == beats) {
     if (e.io_end) {
+      if (io != nullptr) close_track(e.ctx);
       model_.io_end_accepted(e.ctx);
       if (e.ctx < build_.num_ctx) ctx_free_cycle_[e.ctx] = cycle_;
     }
     eg.expected.pop_front();
+    eg.tracked.pop_front();
     eg.beat = 0;
   }
 }
@@ -457,7 +517,12 @@ void Env::sample_desc() {
   const DescTx tx = desc_current_;
   desc_valid_ = false;
   desc_accepted_[tx.id] = cycle_;
+  const uint32_t code_before = model_.ctx_error(tx.desc.ctx);
   desc_outcomes_[tx.id] = model_.descriptor(tx.desc);
+  if (desc_outcomes_[tx.id].accepted) {
+    open_track(tx.desc.ctx, tx.desc, desc_outcomes_[tx.id]);
+    tracks_[tx.desc.ctx].code_before = code_before;
+  }
   if (trace_) {
     const sj::DescOutcome& o = desc_outcomes_[tx.id];
     std::printf("%" PRIu64 " desc ctx %u %s ns %u unit 0x%" PRIx64 " block %u bytes %u: %s %u\n",
@@ -616,10 +681,21 @@ uint32_t Env::load_wrapped(uint32_t slot, bool key256, const Bytes& wrapped, uin
     wr(sj::reg::kKeyWrap0 + 4 * w, word);
   }
   wr(sj::reg::kKeyLen, key_len);
+  const bool refused = model_.load_busy() || !model_.km_ready();
   wr(sj::reg::kSlotCmd, (slot & 0xFF) | (key256 ? 1u << 8 : 0u) | (1u << 12));
+  const uint64_t index = refused ? UINT64_MAX : record_command(Command::Load, slot);
   poll(sj::reg::kLoadStatus, 1, 0, 20000, "the key load");
+  if (index != UINT64_MAX) command_done(index);
   model_.load_finished();
   uint32_t status = rd(sj::reg::kLoadStatus);
+  if (index != UINT64_MAX && ((status >> 4) & 0xF) == sj::kLoadOk && slot < build_.num_slots &&
+      model_.slot_valid(slot)) {
+    SlotKey key;
+    key.key = model_.slot_key(slot);
+    key.key256 = key.key.size() == 64;
+    key.loaded = commands_[index].write;
+    slot_keys_[slot].push_back(key);
+  }
   if (slot < build_.num_slots) {
     wr(sj::reg::kSlotSel, slot);
     rd(sj::reg::kSlotState);
@@ -636,17 +712,72 @@ uint32_t Env::load_key(uint32_t slot, bool key256, const Bytes& key, uint32_t ex
 }
 
 uint32_t Env::zeroize(uint32_t slot, uint64_t* cycles_taken) {
-  wr(sj::reg::kSlotCmd, (slot & 0xFF) | (2u << 12));
+  start_zeroize(slot);
   uint64_t start = cycle_;
   poll(sj::reg::kZeroStatus, 1, 0, 2000, "the zeroize");
   if (cycles_taken != nullptr) *cycles_taken = cycle_ - start;
-  model_.zeroize_finished();
+  finish_zeroize(slot);
   uint32_t status = rd(sj::reg::kZeroStatus);
   if (slot < build_.num_slots) {
     wr(sj::reg::kSlotSel, slot);
     rd(sj::reg::kSlotState);
   }
   return status;
+}
+
+void Env::start_zeroize(uint32_t slot) {
+  if (model_.zeroize_busy() || !model_.km_ready()) fail("test setup: zeroize while one runs");
+  wr(sj::reg::kSlotCmd, (slot & 0xFF) | (2u << 12));
+  const uint64_t index = record_command(Command::Zeroize, slot);
+  if (slot < build_.num_slots && !slot_keys_[slot].empty() &&
+      slot_keys_[slot].back().zeroized == UINT64_MAX) {
+    slot_keys_[slot].back().zeroized = commands_[index].write;
+  }
+}
+
+// Called right after the read that showed the zeroize done
+void Env::finish_zeroize(uint32_t slot) {
+  for (size_t i = commands_.size(); i-- > 0;) {
+    if (commands_[i].kind == Command::Zeroize) {
+      command_done(i);
+      break;
+    }
+  }
+  if (slot < build_.num_slots && !slot_keys_[slot].empty() &&
+      slot_keys_[slot].back().zero_done == UINT64_MAX &&
+      slot_keys_[slot].back().zeroized != UINT64_MAX) {
+    slot_keys_[slot].back().zero_done = cycle_ - 1;
+  }
+  model_.zeroize_finished();
+}
+
+// The acknowledgement is measured twice: by the zeroize-done interrupt, which is exact to the
+// cycle when only that interrupt is enabled, and by polling ZERO_STATUS
+ZeroizeTiming Env::zeroize_timed(uint32_t slot) {
+  ZeroizeTiming timing;
+  irq_seen_ = UINT64_MAX;
+  irq_watch_ = true;
+  start_zeroize(slot);
+  timing.write = commands_.back().write;
+  while (true) {
+    ApbOp op = apb(false, sj::reg::kZeroStatus);
+    if ((op.rdata & 1u) == 0) {
+      timing.done_read = cycle_ - 1;
+      timing.status = op.rdata;
+      break;
+    }
+    timing.busy_read = cycle_ - 1;
+    if (cycle_ - timing.write > 2000) fail("timeout waiting for the zeroize");
+  }
+  finish_zeroize(slot);
+  irq_watch_ = false;
+  timing.irq = irq_seen_;
+  rd(sj::reg::kZeroStatus);
+  if (slot < build_.num_slots) {
+    wr(sj::reg::kSlotSel, slot);
+    rd(sj::reg::kSlotState);
+  }
+  return timing;
 }
 
 void Env::write_ns_staging(uint32_t ns, const sj::NsConfig& cfg) {
@@ -662,10 +793,16 @@ void Env::write_ns_staging(uint32_t ns, const sj::NsConfig& cfg) {
 uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   write_ns_staging(ns, cfg);
   wr(sj::reg::kNsCmd, 1);
+  const uint64_t index = record_command(Command::Commit, ns);
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
+  command_done(index);
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
+  if (result == sj::kCommitOk && expect == sj::kCommitOk && ns < build_.num_ns) {
+    ns_cfg_[ns] = cfg;
+    ns_known_[ns] = true;
+  }
   check(result == expect,
         format("commit of namespace %u: result %u, expected %u", ns, result, expect));
   return result;
@@ -674,7 +811,9 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
 uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
   wr(sj::reg::kNsSel, ns);
   wr(sj::reg::kNsCmd, 2);
+  const uint64_t index = record_command(Command::Disable, ns);
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace disable");
+  command_done(index);
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
@@ -725,6 +864,28 @@ void Env::clear_errors() {
   wr(sj::reg::kDescErr, 1);
   wr(sj::reg::kGlobalErr, 1);
   wr(sj::reg::kIrqStatus, 0x1E);
+  for (auto& codes : ctx_codes_) codes.clear();
+  for (auto& io : tracks_) {
+    if (io.active) io.cleared = true;
+  }
+}
+
+// Context codes after the traffic has drained; a context whose code came from an I/O that met
+// a command holds one of the codes the command rule allows
+void Env::check_ctx_codes() {
+  for (uint32_t ctx = 0; ctx < build_.num_ctx; ctx++) {
+    wr(sj::reg::kCtxSel, ctx);
+    if (ctx_codes_[ctx].empty()) {
+      rd(sj::reg::kCtxState);
+      continue;
+    }
+    uint32_t code = (rd_raw(sj::reg::kCtxState) >> 8) & 0x1F;
+    std::string allowed;
+    for (uint32_t c : ctx_codes_[ctx]) allowed += " " + std::to_string(c);
+    check(ctx_codes_[ctx].count(code) != 0,
+          format("context %u holds error code %u, the command rule allows%s", ctx, code,
+                 allowed.c_str()));
+  }
 }
 
 // Traffic
@@ -873,6 +1034,366 @@ void Env::post_interleaved(std::vector<IoSpec> ios, size_t max_active, bool roun
     if (a.next == a.io.chunks.size()) {
       busy.erase(a.io.ctx);
       active.erase(active.begin() + static_cast<long>(pick));
+    }
+  }
+}
+
+// Commands that meet traffic
+uint64_t Env::record_command(Command::Kind kind, uint32_t target) {
+  Command command;
+  command.kind = kind;
+  command.target = target;
+  // apb() returns in the cycle after the access completed
+  command.write = cycle_ - 1;
+  commands_.push_back(command);
+  return commands_.size() - 1;
+}
+
+void Env::command_done(uint64_t index) { commands_.at(index).done = cycle_ - 1; }
+
+void Env::open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOutcome& outcome) {
+  (void)outcome;
+  IoTrack& io = tracks_[ctx];
+  io = IoTrack{};
+  io.active = true;
+  io.desc = desc;
+  io.accepted = cycle_;
+  if (desc.ns >= build_.num_ns || !ns_known_[desc.ns]) return;
+  io.cfg_known = true;
+  io.cfg = ns_cfg_[desc.ns];
+
+  // Slot of every unit the I/O touches, from the entry it was accepted under
+  const uint64_t unit_bytes = io.cfg.unit_bytes;
+  const uint64_t first_len = unit_bytes - std::min<uint64_t>(unit_bytes, 16ull * desc.block);
+  uint64_t units = 1;
+  if (desc.bytes > first_len) units += (desc.bytes - first_len + unit_bytes - 1) / unit_bytes;
+  units = std::min<uint64_t>(units, 1u << 20);
+  for (uint64_t k = 0; k < units; k++) {
+    const uint64_t n = desc.unit + k;
+    sj::u128 slot;
+    if (io.cfg.rotate) {
+      slot = sj::u128(io.cfg.base) + n % io.cfg.modulus;
+    } else {
+      slot = sj::u128(io.cfg.base) + (n >> io.cfg.shift) - (io.cfg.first >> io.cfg.shift);
+    }
+    io.unit_slots.push_back(slot < build_.num_slots ? static_cast<uint32_t>(slot) : UINT32_MAX);
+  }
+}
+
+bool Env::relevant(const IoTrack& io, const Command& command) const {
+  if (command.kind == Command::Disable || command.kind == Command::Commit) {
+    return io.desc.ns == command.target;
+  }
+  return std::find(io.unit_slots.begin(), io.unit_slots.end(), command.target) !=
+         io.unit_slots.end();
+}
+
+// An I/O is exposed once a command on its namespace or one of its slots has been written while
+// the I/O runs, or finished too shortly before its descriptor for the model to be exact
+void Env::update_exposure(IoTrack& io) {
+  if (io.exposed) return;
+  for (size_t i = commands_.size(); i-- > 0;) {
+    const Command& command = commands_[i];
+    if (command.write + kCommandSpan < io.accepted) break;
+    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted) continue;
+    if (relevant(io, command)) {
+      io.exposed = true;
+      stats_.exposed_ios++;
+      return;
+    }
+  }
+}
+
+void Env::close_track(uint32_t ctx) {
+  IoTrack& io = tracks_[ctx];
+  if (io.exposed) {
+    bool failed = false;
+    std::set<uint32_t> codes;
+    check_exposed(ctx, io, failed, codes);
+    std::set<uint32_t> before = ctx_codes_[ctx];
+    if (before.empty()) before.insert(io.cleared ? 0 : io.code_before);
+    std::set<uint32_t> after;
+    for (uint32_t code : before) {
+      if (code != sj::kErrNone) {
+        after.insert(code);
+      } else if (failed) {
+        after.insert(codes.begin(), codes.end());
+        // A clear in the middle of the I/O may come after the failure was recorded
+        if (io.cleared) after.insert(sj::kErrNone);
+      } else {
+        after.insert(sj::kErrNone);
+      }
+    }
+    if (after.size() == 1 && *after.begin() == sj::kErrNone) {
+      ctx_codes_[ctx].clear();
+      model_.set_ctx_error(ctx, sj::kErrNone);
+    } else {
+      ctx_codes_[ctx] = after;
+      model_.set_ctx_error(ctx, *after.rbegin());
+    }
+  }
+  io = IoTrack{};
+}
+
+void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes) {
+  const sj::Descriptor& d = io.desc;
+  const std::string who = format("%s ctx %u I/O accepted at cycle %" PRIu64, dir_name(d.dir), ctx,
+                                 io.accepted);
+  if (!io.cfg_known) {
+    mismatch(who + ": met a command but its namespace entry is unknown to the testbench");
+    return;
+  }
+  if (io.in.size() != d.bytes || io.out.size() != d.bytes) {
+    mismatch(who + format(": %zu bytes in and %zu out for a %u-byte I/O", io.in.size(),
+                          io.out.size(), d.bytes));
+    return;
+  }
+
+  // Pieces in stream order; a stealing pair is one piece
+  struct Piece {
+    size_t offset = 0;
+    size_t length = 0;
+    size_t unit = 0;
+    bool unit_first = false;
+    uint64_t in_cycle = 0;
+    uint64_t out_cycle = 0;
+    bool failed = false;
+    int version = -1;
+  };
+  const uint32_t unit_bytes = io.cfg.unit_bytes;
+  const uint32_t full_blocks = unit_bytes / 16;
+  const uint32_t tail = unit_bytes % 16;
+  std::vector<Piece> pieces;
+  std::vector<size_t> unit_start;  // I/O offset where each unit's bytes begin
+  {
+    size_t offset = 0;
+    uint32_t block = d.block;
+    size_t unit = 0;
+    bool first = true;
+    unit_start.push_back(0);
+    while (offset < d.bytes) {
+      Piece p;
+      p.offset = offset;
+      p.length = (tail != 0 && block + 1 == full_blocks) ? 16 + tail : 16;
+      p.length = std::min<size_t>(p.length, d.bytes - offset);
+      p.unit = unit;
+      p.unit_first = first;
+      for (size_t i = offset; i < offset + p.length; i++) {
+        p.in_cycle = std::max(p.in_cycle, io.in_cycle[i]);
+        p.out_cycle = std::max(p.out_cycle, io.out_cycle[i]);
+      }
+      pieces.push_back(p);
+      offset += p.length;
+      first = false;
+      block++;
+      if (block >= full_blocks) {
+        block = 0;
+        unit++;
+        first = true;
+        unit_start.push_back(offset);
+      }
+    }
+  }
+
+  // Expected output of a unit under one of its slot's keys, cached
+  std::map<std::pair<size_t, size_t>, Bytes> cache;
+  auto expected = [&](size_t unit, size_t version) -> const Bytes& {
+    auto key = std::make_pair(unit, version);
+    auto it = cache.find(key);
+    if (it != cache.end()) return it->second;
+    const SlotKey& slot_key = slot_keys_[io.unit_slots[unit]][version];
+    const size_t prefix = unit == 0 ? 16ull * d.block : 0;
+    const size_t start = unit_start[unit];
+    const size_t end = std::min<size_t>(d.bytes, unit + 1 < unit_start.size()
+                                                     ? unit_start[unit + 1]
+                                                     : d.bytes);
+    Bytes in(prefix, 0);
+    in.insert(in.end(), io.in.begin() + static_cast<long>(start),
+              io.in.begin() + static_cast<long>(end));
+    Bytes out(in.size());
+    if (!sj::xts_unit(slot_key.key256, slot_key.key.data(), d.unit + unit, d.dir != 0, in.data(),
+                      out.data(), in.size())) {
+      fail("OpenSSL XTS failed");
+    }
+    out.erase(out.begin(), out.begin() + static_cast<long>(prefix));
+    return cache.emplace(key, std::move(out)).first->second;
+  };
+
+  // Classify every piece
+  size_t first_failed = SIZE_MAX;
+  for (size_t index = 0; index < pieces.size(); index++) {
+    Piece& p = pieces[index];
+    bool zeros = true;
+    for (size_t i = p.offset; i < p.offset + p.length; i++) {
+      if (io.out[i] != 0 || io.out_error[i] == 0) zeros = false;
+    }
+    const uint32_t slot = p.unit < io.unit_slots.size() ? io.unit_slots[p.unit] : UINT32_MAX;
+    if (slot != UINT32_MAX) {
+      const std::vector<SlotKey>& keys = slot_keys_[slot];
+      for (size_t v = 0; v < keys.size() && p.version < 0; v++) {
+        if (keys[v].loaded >= p.out_cycle) continue;
+        const Bytes& want = expected(p.unit, v);
+        const size_t at = p.offset - unit_start[p.unit];
+        if (std::equal(want.begin() + static_cast<long>(at),
+                       want.begin() + static_cast<long>(at + p.length),
+                       io.out.begin() + static_cast<long>(p.offset))) {
+          p.version = static_cast<int>(v);
+        }
+      }
+    }
+    p.failed = zeros && p.version < 0;
+    const std::string where =
+        who + format(": piece at byte %zu (unit 0x%" PRIx64 ", slot %d, in at %" PRIu64
+                     ", out at %" PRIu64 ")",
+                     p.offset, d.unit + p.unit, slot == UINT32_MAX ? -1 : static_cast<int>(slot),
+                     p.in_cycle, p.out_cycle);
+    if (!p.failed && p.version < 0) {
+      std::string want_text = "no key";
+      if (slot != UINT32_MAX && !slot_keys_[slot].empty()) {
+        const Bytes& want = expected(p.unit, slot_keys_[slot].size() - 1);
+        want_text = hex(want.data() + (p.offset - unit_start[p.unit]), p.length);
+      }
+      mismatch(where + " is neither a correct output nor failed: latest key gives " + want_text +
+               ", seen " + hex(io.out.data() + p.offset, p.length));
+      continue;
+    }
+    if (p.failed) {
+      stats_.failed_pieces++;
+      if (first_failed == SIZE_MAX) first_failed = index;
+    } else {
+      stats_.good_pieces++;
+      if (first_failed != SIZE_MAX) mismatch(where + " is correct after a failed piece");
+      const SlotKey& key = slot_keys_[slot][static_cast<size_t>(p.version)];
+      if (key.zero_done != UINT64_MAX && p.in_cycle > key.zero_done) {
+        mismatch(where + format(" is correct under a key whose zeroize showed done at cycle %" PRIu64,
+                                key.zero_done));
+      }
+      if (key.zeroized != UINT64_MAX && p.out_cycle >= key.zeroized) {
+        stats_.good_after_zeroize++;
+        stats_.good_after_zeroize_at[key.zeroized]++;
+      }
+    }
+  }
+
+  // One key per unit, and never back to an older key of the same slot
+  std::map<uint32_t, int> slot_version;
+  int unit_version = -1;
+  size_t unit_now = SIZE_MAX;
+  for (const Piece& p : pieces) {
+    if (p.failed || p.version < 0) continue;
+    const uint32_t slot = io.unit_slots[p.unit];
+    if (p.unit != unit_now) {
+      unit_now = p.unit;
+      unit_version = p.version;
+      auto it = slot_version.find(slot);
+      if (it != slot_version.end() && p.version < it->second) {
+        mismatch(who + format(": unit 0x%" PRIx64 " uses key %d of slot %u after an earlier unit "
+                              "used key %d",
+                              d.unit + p.unit, p.version, slot, it->second));
+      }
+      if (it != slot_version.end() && p.version > it->second) stats_.old_key_to_new++;
+      slot_version[slot] = p.version;
+      if (slot_keys_[slot][static_cast<size_t>(p.version)].loaded > io.accepted) {
+        stats_.units_new_key++;
+      } else {
+        stats_.units_old_key++;
+      }
+    } else if (p.version != unit_version) {
+      mismatch(who + format(": unit 0x%" PRIx64 " mixes keys %d and %d", d.unit + p.unit,
+                            unit_version, p.version));
+    }
+  }
+
+  // A unit whose first piece came in after a disable or commit of the namespace finished must
+  // fail, when the I/O's descriptor was accepted before that command was written
+  for (const Piece& p : pieces) {
+    if (!p.unit_first || p.failed) continue;
+    for (const Command& command : commands_) {
+      if ((command.kind == Command::Disable || command.kind == Command::Commit) &&
+          command.target == d.ns && command.write > io.accepted && command.done != UINT64_MAX &&
+          p.in_cycle > command.done) {
+        mismatch(who + format(": unit 0x%" PRIx64 " came in at cycle %" PRIu64
+                              " after namespace %u changed at cycle %" PRIu64 " but is correct",
+                              d.unit + p.unit, p.in_cycle, d.ns, command.done));
+        break;
+      }
+    }
+  }
+
+  // Error flags by beat
+  std::map<uint64_t, bool> beat_failed;
+  for (const Piece& p : pieces) {
+    for (size_t i = p.offset; i < p.offset + p.length; i++) {
+      beat_failed[io.out_beat[i]] = beat_failed[io.out_beat[i]] || p.failed;
+    }
+  }
+  for (size_t i = 0; i < d.bytes; i++) {
+    if ((io.out_error[i] != 0) != beat_failed[io.out_beat[i]]) {
+      mismatch(who + format(": tuser_error %d on the beat with byte %zu, expected %d",
+                            io.out_error[i], i, beat_failed[io.out_beat[i]] ? 1 : 0));
+      break;
+    }
+  }
+
+  if (first_failed == SIZE_MAX) return;
+  failed = true;
+  stats_.failed_ios++;
+
+  // The first failure needs a command written no later than it left, and the code follows
+  // the command. A namespace command alone fails a unit from its first piece.
+  const Piece& p = pieces[first_failed];
+  const uint32_t slot = io.unit_slots[p.unit];
+  bool slot_command = false;
+  bool ns_command = false;
+  for (const Command& command : commands_) {
+    if (command.write > p.out_cycle) continue;
+    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted) continue;
+    if ((command.kind == Command::Load || command.kind == Command::Zeroize) &&
+        command.target == slot) {
+      slot_command = true;
+    }
+    if ((command.kind == Command::Disable || command.kind == Command::Commit) &&
+        command.target == d.ns) {
+      ns_command = true;
+    }
+  }
+  // A slot that was empty, or a namespace that was disabled, when the descriptor was accepted
+  if (slot != UINT32_MAX) {
+    bool held = false;
+    for (const SlotKey& key : slot_keys_[slot]) {
+      if (key.loaded < io.accepted && (key.zeroized == UINT64_MAX || key.zeroized > io.accepted)) {
+        held = true;
+      }
+    }
+    if (!held) slot_command = true;
+  }
+  for (size_t i = commands_.size(); i-- > 0;) {
+    const Command& command = commands_[i];
+    if ((command.kind == Command::Disable || command.kind == Command::Commit) &&
+        command.target == d.ns && command.write < io.accepted) {
+      if (command.kind == Command::Disable) ns_command = true;
+      break;
+    }
+  }
+  if (slot_command) codes.insert(sj::kErrSlot);
+  if (ns_command) {
+    codes.insert(sj::kErrEpoch);
+    codes.insert(sj::kErrNsDisabled);
+  }
+  const std::string where = who + format(": first failed piece at byte %zu (unit 0x%" PRIx64
+                                         ", in at %" PRIu64 ", out at %" PRIu64 ")",
+                                         p.offset, d.unit + p.unit, p.in_cycle, p.out_cycle);
+  if (!slot_command && !ns_command) {
+    mismatch(where + " left before any command that could fail it was written");
+  } else if (!slot_command && !p.unit_first) {
+    mismatch(where + " is inside a unit that had started before the namespace command");
+  }
+  for (const Piece& q : pieces) {
+    if (!q.failed) continue;
+    const uint32_t s = io.unit_slots[q.unit];
+    if (s != UINT32_MAX && !slot_keys_[s].empty() && slot_keys_[s].back().zero_done != UINT64_MAX &&
+        q.in_cycle > slot_keys_[s].back().zero_done) {
+      stats_.certain_fail_pieces++;
     }
   }
 }

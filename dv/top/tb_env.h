@@ -9,6 +9,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -71,6 +72,47 @@ struct ApbOp {
   bool slverr = false;
 };
 
+// A key held by a slot, from the write of its load to its zeroize
+struct SlotKey {
+  Bytes key;
+  bool key256 = false;
+  uint64_t loaded = 0;
+  uint64_t zeroized = UINT64_MAX;
+  uint64_t zero_done = UINT64_MAX;
+};
+
+// A slot or namespace command as the APB saw it. `done` is the sampling cycle of the read
+// that first showed it finished.
+struct Command {
+  enum Kind { Load, Zeroize, Disable, Commit };
+  Kind kind = Load;
+  uint32_t target = 0;
+  uint64_t write = 0;
+  uint64_t done = UINT64_MAX;
+};
+
+struct ZeroizeTiming {
+  uint64_t write = 0;
+  uint64_t irq = UINT64_MAX;        // first cycle irq was seen high
+  uint64_t done_read = 0;           // first read showing done
+  uint64_t busy_read = 0;           // last read still showing busy, 0 if none
+  uint32_t status = 0;
+};
+
+// Totals of the scoreboard for I/Os that met a command
+struct TrafficStats {
+  uint64_t exposed_ios = 0;
+  uint64_t failed_ios = 0;
+  uint64_t good_pieces = 0;
+  uint64_t failed_pieces = 0;
+  uint64_t units_old_key = 0;
+  uint64_t units_new_key = 0;
+  uint64_t old_key_to_new = 0;            // I/Os that moved from one key to a later one
+  uint64_t good_after_zeroize = 0;        // correct pieces of a slot leaving after its zeroize
+  uint64_t certain_fail_pieces = 0;       // failed pieces that had to fail by timing
+  std::map<uint64_t, uint64_t> good_after_zeroize_at;  // by the write cycle of the zeroize
+};
+
 // Cycle stamps of one chunk for the latency measurement
 struct ChunkTiming {
   std::vector<uint64_t> in_cycles;
@@ -130,6 +172,9 @@ class Env {
   uint32_t load_wrapped(uint32_t slot, bool key256, const Bytes& wrapped, uint32_t key_len);
   uint32_t load_key(uint32_t slot, bool key256, const Bytes& key, uint32_t expect = sj::kLoadOk);
   uint32_t zeroize(uint32_t slot, uint64_t* cycles_taken = nullptr);
+  ZeroizeTiming zeroize_timed(uint32_t slot);
+  void start_zeroize(uint32_t slot);
+  void finish_zeroize(uint32_t slot);
   uint32_t commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect = sj::kCommitOk);
   uint32_t disable_ns(uint32_t ns, uint32_t expect = sj::kCommitOk);
   void write_ns_staging(uint32_t ns, const sj::NsConfig& cfg);
@@ -138,6 +183,13 @@ class Env {
   void expect_ctx_error(uint32_t ctx, uint32_t code);
   void clear_errors();
   std::vector<bool> load_slots(uint32_t first, uint32_t count);
+
+  // Commands that meet traffic
+  const TrafficStats& stats() const { return stats_; }
+  const std::vector<Command>& commands() const { return commands_; }
+  const std::vector<SlotKey>& slot_keys(uint32_t slot) const { return slot_keys_.at(slot); }
+  void check_ctx_codes();
+  bool ctx_code_exact(uint32_t ctx) const { return ctx_codes_.at(ctx).empty(); }
 
   // Traffic
   Bytes random_bytes(size_t n);
@@ -174,6 +226,7 @@ class Env {
   uint64_t io_end_cycle(uint32_t ctx) const;
   sj::DescOutcome desc_outcome(int64_t id) const;
 
+  VerilatedContext& context() { return *context_; }
   Vsj_top& top() { return *top_; }
   sj::Model& model() { return model_; }
   const sj::BuildConfig& build() const { return build_; }
@@ -185,9 +238,12 @@ class Env {
     size_t beat = 0;
     bool valid = false;
     uint64_t serial = 0;
+    bool tracked = false;
+    size_t track_base = 0;
   };
   struct Egress {
     std::deque<sj::ExpectedChunk> expected;
+    std::deque<bool> tracked;
     size_t beat = 0;
     bool ready = false;
     int burst_left = 0;
@@ -204,6 +260,32 @@ class Env {
   void sample_apb();
   void check_reset_outputs();
   void clear_agents();
+
+  // Every accepted I/O, kept until its io_end beat for the command rule
+  struct IoTrack {
+    bool active = false;
+    bool cfg_known = false;
+    bool exposed = false;
+    bool cleared = false;
+    sj::Descriptor desc;
+    sj::NsConfig cfg;
+    uint64_t accepted = 0;
+    uint32_t code_before = 0;
+    std::vector<uint32_t> unit_slots;
+    Bytes in;
+    std::vector<uint64_t> in_cycle;
+    Bytes out;
+    std::vector<uint64_t> out_cycle;
+    std::vector<uint64_t> out_beat;
+    std::vector<uint8_t> out_error;
+  };
+  void open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOutcome& outcome);
+  bool relevant(const IoTrack& io, const Command& command) const;
+  void update_exposure(IoTrack& io);
+  void close_track(uint32_t ctx);
+  void check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes);
+  uint64_t record_command(Command::Kind kind, uint32_t target);
+  void command_done(uint64_t index);
 
   std::string test_;
   VerilatedContext* context_;
@@ -247,6 +329,17 @@ class Env {
   uint64_t ingress_stalled_[2] = {0, 0};
   Bytes kek_;
   bool kek_valid_ = false;
+
+  std::vector<IoTrack> tracks_;
+  std::vector<Command> commands_;
+  std::vector<std::vector<SlotKey>> slot_keys_;
+  std::vector<bool> ns_known_;
+  std::vector<sj::NsConfig> ns_cfg_;
+  // Codes the design may hold per context; empty while the model's code is exact
+  std::vector<std::set<uint32_t>> ctx_codes_;
+  TrafficStats stats_;
+  uint64_t irq_seen_ = UINT64_MAX;
+  bool irq_watch_ = false;
 };
 
 // Test registry

@@ -31,3 +31,36 @@ TOP_TESTS := \
   large:latency \
   large:throughput_large_4k \
   large:throughput_large_512
+TOP_TESTS += \
+  small:zeroize_in_flight \
+  small:zeroize_reload_traffic \
+  small:ns_toggle_traffic \
+  small:commands_beside_traffic \
+  small:soak_1 \
+  small:soak_2 \
+  small:soak_3 \
+  large:zeroize_in_flight \
+  large:zeroize_reload_traffic \
+  large:ns_toggle_traffic \
+  large:commands_beside_traffic \
+  large:soak_1 \
+  large:soak_2
+
+# Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
+# SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
+SOAK_SEEDS ?= 11 12 13 14 15 16 17 18
+SOAK_CYCLES ?= 2000000
+SOAK_BUILDS ?= small large
+SOAK_ARGS ?=
+.PHONY: soak
+soak: $(addprefix $(BUILD)/top_,$(addsuffix /Vtb,$(SOAK_BUILDS)))
+	@mkdir -p $(BUILD)/logs; status=0; \
+	for b in $(SOAK_BUILDS); do for s in $(SOAK_SEEDS); do \
+	  log=$(BUILD)/logs/soak-$$b-$$s.log; \
+	  if $(BUILD)/top_$$b/Vtb +test=soak +seed=$$s +cycles=$(SOAK_CYCLES) $(SOAK_ARGS) \
+	      +verilator+seed+$$s +verilator+rand+reset+2 > $$log 2>&1; then \
+	    echo "PASS soak $$b seed $$s"; \
+	  else \
+	    echo "FAIL soak $$b seed $$s (log $$log)"; tail -3 $$log; status=1; \
+	  fi; \
+	done; done; exit $$status
