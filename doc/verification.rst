@@ -30,7 +30,8 @@ clock cycle.
    * - scoreboard
      - compares every egress beat with the model: data, ``tlast``, context,
        byte count, error flag, ``io_end``, chunk order and zeros past the end
-       of the chunk
+       of the chunk. The data of an I/O that meets a command is judged by the
+       rule below
    * - APB master
      - APB4 accesses with random ``pprot``, checks ``pslverr`` and that
        there is no wait state
@@ -49,11 +50,62 @@ for the staging registers. Register reads are compared under a mask that
 leaves out fields whose timing the specification does not fix (busy bits,
 slot generations, which must only change when the model says so).
 
-Tests keep the outcome independent of timing. Namespace and slot commands
-are given only when the affected data has drained, and a new I/O is posted
-on a context only after its previous I/O has left. A test that needs a
+A new I/O is posted on a context only after its previous I/O has left, so
+the streams and the descriptors keep one global order. A test that needs a
 command in flight (a load aborted by a zeroize, a load into a closing slot)
 accepts each outcome the specification allows and prints which one it saw.
+
+Commands that meet traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot and namespace commands may be given while their data is in flight, and
+then which blocks they reach depends on the cycle. The scoreboard keeps a
+record of every accepted I/O (its descriptor, the namespace entry it was
+accepted under, every ingress byte with the cycle of its beat and every
+egress byte with its cycle, beat and error flag) and of every command with
+the cycle of its ``SLOT_CMD`` or ``NS_CMD`` write and the cycle of the read
+that first showed it finished. Each key loaded into a slot is kept as one
+version of that slot.
+
+An I/O is exposed to a command when the command is a load or zeroize of a
+slot that one of its units resolves to, or a commit or disable of its
+namespace, and the command was written before the I/O's last egress beat
+and finished no more than 64 cycles before its descriptor handshake. The
+margin covers descriptor intake, which reads the namespace before the
+handshake. Byte counts, ``tlast``, ``io_end``, context and chunk order of an
+exposed I/O are still compared with the model beat by beat. Its data and
+error flags are judged when its ``io_end`` beat is accepted, piece by piece
+in stream order, where a piece is a block or a whole stealing pair:
+
+- every piece is either its correct output under one key version of its
+  slot (computed with OpenSSL over the unit) or zeros with the error flag
+  on every beat that holds it, and the error flag is set on exactly the
+  beats that hold a failed byte;
+- once a piece has failed, every later piece of the I/O fails;
+- the correct pieces of one unit use one key version, and a later unit never
+  uses an older version of the same slot than an earlier unit;
+- a piece that is correct under a version never has its last ingress beat
+  after the read that showed that version's zeroize done, so without a
+  reload every such piece must fail;
+- the first failed piece left egress no earlier than the write of a command
+  that can fail it, and when only a namespace command can, it is the first
+  piece of its unit in the I/O;
+- when the descriptor was accepted before a disable or commit of its
+  namespace was written, a unit whose first piece came in after that
+  command finished must fail from that piece;
+- the context's code is 13 when the failure can come from a load or zeroize,
+  12 or 1 when it can come from a namespace command, and the code held
+  before the I/O when there was one.
+
+An I/O that no command reaches is compared exactly with the model, as
+before, so commands on other slots and namespaces, register reads and error
+clears must leave it untouched. After an exposed I/O the testbench sets the
+model's code for the context to one the rule allows, and
+``check_ctx_codes`` reads every ``CTX_STATE`` once the traffic has drained.
+The zeroize tests measure the acknowledgement from the cycle of the
+``SLOT_CMD`` write to the first cycle ``irq`` is high with only the
+zeroize-done interrupt enabled, and check that no ``ZERO_STATUS`` read more
+than 96 cycles after the write shows busy.
 
 Every mismatch stops the test with the direction, context, chunk number,
 beat, and the expected and seen values. ``+keep_going`` prints each
@@ -130,6 +182,31 @@ Test plan
      - done within 96 cycles under full traffic with AES-128 and AES-256
        contexts alternating, a slot zeroized between two units (13), a load
        aborted by a zeroize
+   * - zeroize of a slot in use
+     - ``zeroize_in_flight``
+     - both directions busy on the zeroized slot, AES-128 and AES-256
+       contexts alternating every chunk, egress always ready and then random,
+       acknowledgement under 96 cycles, correct pieces of the slot leaving
+       after the write, every failure coded 13
+   * - zeroize and reload of a slot in use
+     - ``zeroize_reload_traffic``
+     - reload right after the zeroize on linear and rotation scopes, I/Os
+       paused across the reload that move to the new key or fail
+   * - namespace disabled and committed again under traffic
+     - ``ns_toggle_traffic``
+     - disable and recommit at random cycles, both directions, linear and
+       rotation, codes 12 and 1
+   * - commands beside traffic
+     - ``commands_beside_traffic``
+     - loads and zeroizes of other slots, commands on other namespaces,
+       status reads, error clears, a chunk for an idle context, with every
+       I/O compared exactly
+   * - random soak
+     - ``soak_1`` to ``soak_3``, ``soak``
+     - unit sizes of 16 to 8192 bytes including ones that are not whole
+       blocks, random start units and blocks, chunks of 1 to 4096 bytes, up to
+       every context, both key sizes, random gaps and backpressure, zeroize
+       and reload, namespace toggles and other commands at random cycles
    * - reset
      - ``reset_mid_traffic``
      - reset in mid-traffic, between the APB setup and access phases and
@@ -159,11 +236,19 @@ Test plan
      - IEEE 1619 XTS-AES-128 vector 2, RFC 3394 section 4.6, a second XTS
        built from AES-ECB, commit checks, error accounting
 
-Ciphertext stealing and abort have no test yet because the specification
-does not describe their behaviour at the ports. The large build runs a
-subset of the tests (the data tests, errors, latency and its two throughput
-tests). ``dv/known_issues.txt`` names the tests that are expected to fail
-and why, and it is empty today.
+Abort has no test because the specification removed it. Units that are not
+whole blocks are covered only by the soak tests, which draw unit sizes of 16
+to 8192 bytes by default and need ciphertext stealing in the model and the
+design; ``+tails=0`` keeps every unit a whole number of blocks. The large
+build runs a subset of the tests (the data tests, errors, latency, its two
+throughput tests, the command tests and two soak seeds).
+``dv/known_issues.txt`` names the tests that are expected to fail and why.
+
+``make soak`` runs the ``soak`` test on both builds for each seed in
+``SOAK_SEEDS`` with a budget of ``SOAK_CYCLES`` cycles (2,000,000 by default,
+after which the traffic drains), and passes ``SOAK_ARGS`` through, for example
+``SOAK_ARGS=+tails=0``. The fixed seeds in ``make test`` (``soak_1`` to
+``soak_3``) run 150,000 cycles each.
 
 Assertions
 ----------
