@@ -794,15 +794,17 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   write_ns_staging(ns, cfg);
   wr(sj::reg::kNsCmd, 1);
   const uint64_t index = record_command(Command::Commit, ns);
+  // The entry applies from the write, for descriptors taken in while the commit runs
+  if (((model_.read(sj::reg::kNsCmd).data >> 4) & 7) == sj::kCommitOk && ns < build_.num_ns) {
+    ns_cfg_[ns] = cfg;
+    ns_known_[ns] = true;
+  }
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
   command_done(index);
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
-  if (result == sj::kCommitOk && expect == sj::kCommitOk && ns < build_.num_ns) {
-    ns_cfg_[ns] = cfg;
-    ns_known_[ns] = true;
-  }
+
   check(result == expect,
         format("commit of namespace %u: result %u, expected %u", ns, result, expect));
   return result;
@@ -1080,7 +1082,10 @@ void Env::open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOut
   }
 }
 
+// An I/O accepted under a namespace the testbench never committed fails at its descriptor
+// whatever comes later
 bool Env::relevant(const IoTrack& io, const Command& command) const {
+  if (!io.cfg_known) return false;
   if (command.kind == Command::Disable || command.kind == Command::Commit) {
     return io.desc.ns == command.target;
   }
@@ -1129,7 +1134,8 @@ void Env::close_track(uint32_t ctx) {
       model_.set_ctx_error(ctx, sj::kErrNone);
     } else {
       ctx_codes_[ctx] = after;
-      model_.set_ctx_error(ctx, *after.rbegin());
+      // The model's own code stands when the rule allows it, so exact checks of older tests hold
+      if (after.count(model_.ctx_error(ctx)) == 0) model_.set_ctx_error(ctx, *after.rbegin());
     }
   }
   io = IoTrack{};
