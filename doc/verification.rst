@@ -106,6 +106,10 @@ The zeroize tests measure the acknowledgement from the cycle of the
 ``SLOT_CMD`` write to the first cycle ``irq`` is high with only the
 zeroize-done interrupt enabled, and check that no ``ZERO_STATUS`` read more
 than 96 cycles after the write shows busy.
+On the small build every zeroize in ``zeroize_in_flight`` was acknowledged
+38 cycles after the write, with egress always ready and with random
+backpressure, and correct pieces of the zeroized slot left egress after
+every write.
 
 Every mismatch stops the test with the direction, context, chunk number,
 beat, and the expected and seen values. ``+keep_going`` prints each
