@@ -88,7 +88,8 @@ formal:
 # Synthesis, timing and layout on ASAP7 with the OpenROAD flow in FLOW_HOME.
 # Layout runs outside the repository, in PNR_WORK.
 PNR_WORK ?= /tmp/storsjon_pnr
-PNR_UNITS ?= sj_aes_enc_round:1 sj_aes_dec_round:1 sj_egress@small sj_ingress sj_regs
+PNR_UNITS ?= sj_aes_enc_round:1 sj_aes_dec_round:1 sj_egress@small sj_ingress sj_regs sj_ctx
+PNR_CORES ?= 2
 .PHONY: synth pnr
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -104,4 +105,4 @@ synth:
 	done; exit $$status
 
 pnr:
-	@NUM_CORES=3 bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
+	@NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)

@@ -34,6 +34,7 @@ SJ_NumNs_small = 8
 SJ_PARAMS_sj_top = Lanes NumSlots NumCtx NumNs
 SJ_PARAMS_sj_regs = Lanes NumSlots NumCtx NumNs
 SJ_PARAMS_sj_ingress = Lanes NumCtx
+SJ_PARAMS_sj_ctx = NumCtx NumNs
 SJ_PARAMS_sj_egress = Lanes
 SJ_PARAMS_sj_aes_enc_round = Round
 SJ_PARAMS_sj_aes_dec_round = Round

@@ -340,9 +340,11 @@ module sj_tweak_gen
     assign unused_lane_port = ^{seq_twk_lane_valid, seq_twk_lane_block, lane_out_tag};
   end
 
-  // Results ride beside the lane
+  // Results ride beside the lane. The line is a packed shift register, one
+  // flop stage per lane stage, because an unpacked array of this size is
+  // taken for a RAM. A stage loads only when a valid result moves into it.
   logic    [LaneLatency:0] result_valid_q;
-  result_t                 result_q       [LaneLatency+1];
+  result_t [LaneLatency:0] result_q;
   logic                    out_valid;
   result_t                 out_result;
 
@@ -355,9 +357,13 @@ module sj_tweak_gen
   end
 
   always_ff @(posedge clk) begin
-    result_q[0] <= key_result;
+    if (key_valid_q) begin
+      result_q[0] <= key_result;
+    end
     for (int stage = 1; stage <= LaneLatency; stage++) begin
-      result_q[stage] <= result_q[stage-1];
+      if (result_valid_q[stage-1]) begin
+        result_q[stage] <= result_q[stage-1];
+      end
     end
   end
 
