@@ -337,13 +337,16 @@ direction and ``g_dir[1]`` the decrypt direction.
      - 
      - 
 
-Both builds fail ``make synth`` today, for two reasons that must be fixed in
-the RTL.
+The table above was measured before two RTL changes, and both builds fail
+``make synth`` with that RTL for two reasons.
 
-* ``sj_tweak_gen`` keeps its lane-side result delay line in an unpacked
-  array, which Yosys infers as a memory of 2 words by 2064 bits (4128
-  bits). The flow refuses it. Writing the line as one register per stage
-  keeps it in flops.
+* ``sj_tweak_gen`` kept its lane-side result delay line in an unpacked
+  array, which Yosys inferred as a memory of 2 words by 2064 bits (4128
+  bits), and the flow refused it. The line is now a packed shift register
+  with one enabled stage per lane stage, which stays in flops. A Yosys run
+  of ``sj_tweak_gen`` on its own (small build parameters, up to
+  ``synth -run :fine``) leaves no memory over 4096 bits. The whole of
+  ``make synth`` has not been rerun on the new line yet.
 * Setup fails on paths from the APB and descriptor ports, as listed below.
   Every flop-to-flop path meets timing, the tightest being the AES lanes
   (94 ps in the large build's decrypt lane, 30 logic levels, from the
@@ -399,7 +402,7 @@ Layout
 ``make pnr PNR_WORK=<folder>`` runs the flow once per entry of
 ``PNR_UNITS``, in ``PNR_WORK/<unit>_<build>``, which must be outside the
 repository. An entry is ``unit[:round][@build]``. The flow runs up to
-``finish`` with ``NUM_CORES=3``, and ``syn/pnr_report.tcl`` then reads the
+``finish`` with ``NUM_CORES`` set from ``PNR_CORES`` (2 unless given), and ``syn/pnr_report.tcl`` then reads the
 final database with its extracted parasitics and writes ``signoff.txt``.
 Cell counts leave out fill, tap and decap cells.
 
@@ -488,6 +491,18 @@ it has no routing or fast-corner figures. The read data path must be
 registered in the RTL before this unit can pass, and until then ``make
 pnr`` ends with a failure.
 
+``sj_ctx`` (large) is in the default unit list as well. A first run, with
+the descriptor checks still in the cycle of arrival, synthesized to 30,842
+cells and 8,489 um2 of cell area. The core is 18,828 um2 at 45 %
+utilization. After detailed placement the worst slow-corner slack is
+-625 ps, with a total of -3,116 ps, on ``reg_ctx_sel[0]`` to
+``ctx_reg_busy`` through 8 cells between the port buffers. That is a
+combinational path from an input port to an output port, which has no time
+under our budgets, so the status outputs to the register file must come
+from flops before this unit can pass. The run took about 75 minutes from
+synthesis to detailed placement with two cores on a loaded machine, 45 of
+them in global placement.
+
 Gate-level reset check
 ----------------------
 
@@ -513,8 +528,8 @@ What was not run
   known only from ``make synth``, before placement.
 * Only round 1 of each lane was laid out. The other rounds differ in the
   key schedule constants and in the AES-128 and AES-256 bypass logic.
-* ``sj_xts_seq``, ``sj_ctx``, ``sj_scope``, ``sj_tweak_gen`` and
-  ``sj_keymgr`` were not laid out, and ``sj_regs`` was not routed.
+* ``sj_xts_seq``, ``sj_scope``, ``sj_tweak_gen`` and ``sj_keymgr`` were
+  not laid out, and ``sj_regs`` and ``sj_ctx`` were not routed.
 * The synthesized netlist has not been run through a top-level test. The
   gate-level check covers egress only.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.
