@@ -337,8 +337,8 @@ direction and ``g_dir[1]`` the decrypt direction.
      - 
      - 
 
-The table above was measured before two RTL changes, and both builds fail
-``make synth`` with that RTL for two reasons.
+The table above was measured before the change to the tweak line described
+below. Both builds failed ``make synth`` with that RTL, for two reasons.
 
 * ``sj_tweak_gen`` kept its lane-side result delay line in an unpacked
   array, which Yosys inferred as a memory of 2 words by 2064 bits (4128
@@ -388,6 +388,14 @@ The table above was measured before two RTL changes, and both builds fail
      - -512
      - 14
      - a combinational path from an input port to an output port
+
+The large build's egress buffer could not be reproduced at the size in the
+table. ``sj_egress`` synthesized on its own with the same script and the
+large build's parameters gives 10,811 cells and 6 macros for ``u_buf``. Of
+these, 1,080 are the flops of the window (8 entries of 135 bits) and most
+of the rest its write steering and read multiplexers. No array is left
+outside the RAM wrapper. The whole-design figure will be taken again with
+the next full run.
 
 The large build is 1,148,296 cells and 169,631 um2 with 70 macros, of
 which the five AES lanes are 648,230 cells. The small build is 477,569
