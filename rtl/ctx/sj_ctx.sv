@@ -137,8 +137,20 @@ module sj_ctx
 
   assign sel_in_range    = 32'(reg_ctx_sel) < NumCtx;
   assign sel_index       = reg_ctx_sel[IndexW-1:0];
-  assign ctx_reg_busy    = sel_in_range && intake_plan_busy[sel_index];
-  assign ctx_reg_dir     = sel_in_range && intake_plan_dir[sel_index];
-  assign ctx_reg_pending = sel_in_range && intake_plan_pending[sel_index];
+
+  // The status leaves from flops, so no register-file input reaches an output
+  // in the same cycle. It trails the selection by one cycle, which an APB read
+  // never sees.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_reg_busy    <= 1'b0;
+      ctx_reg_dir     <= 1'b0;
+      ctx_reg_pending <= 1'b0;
+    end else begin
+      ctx_reg_busy    <= sel_in_range && intake_plan_busy[sel_index];
+      ctx_reg_dir     <= sel_in_range && intake_plan_dir[sel_index];
+      ctx_reg_pending <= sel_in_range && intake_plan_pending[sel_index];
+    end
+  end
 
 endmodule
