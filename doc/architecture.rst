@@ -434,6 +434,13 @@ key and size with no bubble. AES-128 blocks take their final round in round
 10 and pass unchanged through rounds 11 to 14. The S-boxes invert in
 GF((2^4)^2), with the affine map folded into the basis changes.
 
+The state flops load only with a block, but the key window and the key
+S-box output load zeros in every cycle that brings no block. A stage that
+holds no block therefore holds no key, and the last blocks of a slot leave
+nothing of its round keys behind once they have passed, even when no other
+block follows them. This costs an AND gate in front of each key flop and no
+cycle.
+
 Egress
 ~~~~~~
 
@@ -456,16 +463,22 @@ Key manager
 K, K_T and the reverse material sit in three ``NumSlots`` x 256 1R1W RAMs, one
 reader each, and a single row write port serves all three so that every row
 of a slot is written in the cycle its state changes. Slot state is kept in
-flops and registered beside each read, and the key bits of a response are
-forced to zero unless the slot is valid and not closing. A load checks the
+flops and registered beside each read. The key bits of a response are zero
+except in the cycle that answers a read of a slot that was valid and not
+closing when it was read, so an idle port shows zeros whatever word its RAM
+still holds at the output. A load checks the
 command, then unwraps in an iterative AES-256 inverse cipher at two cycles a
 round, whose round keys run backward from the last two KEK round keys found
 by one forward expansion per load. The same key step then expands K into the
 reverse material. A load takes 745 cycles for XTS-AES-128 and 1447 for
 XTS-AES-256. A zeroize marks the slot closing at once and writes zeros after
-``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit, and
-is done 37 cycles after its start. A zeroize of the slot being loaded aborts
-the load and clears every register of the unwrap engine.
+``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit. The
+RAMs keep the last word read at their outputs, so in the cycle after the
+write each port that has no read of its own reads the zeroed row, and the
+zeroize is done 38 cycles after its start. The unwrap engine clears every
+register that held key material or KEK round keys when a load ends, whatever
+its result, and a zeroize of the slot being loaded aborts the load with the
+same clear.
 
 Registers
 ~~~~~~~~~

@@ -98,9 +98,14 @@ module sj_aes_dec_round
     sub_d.state = pass_sub ? sub_input : sub_bytes;
   end
 
+  // The key window and SubWord load zeros in every cycle that brings no
+  // block, so a stage that holds no block keeps no key behind.
   always_ff @(posedge clk) begin
     if (sub_enable) begin
       sub_q <= sub_d;
+    end else begin
+      sub_q.sub_word <= '0;
+      sub_q.key <= '0;
     end
   end
 
@@ -145,6 +150,8 @@ module sj_aes_dec_round
   always_ff @(posedge clk) begin
     if (mix_enable) begin
       mix_q <= mix_d;
+    end else begin
+      mix_q.key <= '0;
     end
   end
 

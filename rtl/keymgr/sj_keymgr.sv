@@ -3,7 +3,9 @@
 // command, unwraps the key in sj_keymgr_unwrap and writes the three rows in
 // one cycle as it sets the slot valid. A zeroize marks the slot closing at
 // once, waits out the lanes and then writes zeros, with priority over a load
-// that wants the write port in the same cycle.
+// that wants the write port in the same cycle. In the next cycle every read
+// port without a read of its own reads the zeroed row, which clears the word
+// the RAM holds at its output.
 module sj_keymgr
   import sj_pkg::*;
 #(
@@ -57,10 +59,11 @@ module sj_keymgr
     LdFinish
   } ld_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ZrIdle,
     ZrDrain,
     ZrWrite,
+    ZrClear,
     ZrDone
   } zr_state_e;
 
@@ -95,9 +98,11 @@ module sj_keymgr
   logic [DrainW-1:0] zr_count_q;
   logic zero_take;
   logic zero_write;
+  logic zero_clear;
 
   assign zero_take  = reg_km_zero_start && init_done_q && (zr_state_q == ZrIdle);
   assign zero_write = (zr_state_q == ZrWrite) && slot_in_range(zr_slot_q);
+  assign zero_clear = (zr_state_q == ZrClear) && slot_in_range(zr_slot_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +125,8 @@ module sj_keymgr
             zr_count_q <= zr_count_q - DrainW'(1);
           end
         end
-        ZrWrite: zr_state_q <= ZrDone;
+        ZrWrite: zr_state_q <= ZrClear;
+        ZrClear: zr_state_q <= ZrDone;
         default: zr_state_q <= ZrIdle;
       endcase
     end
@@ -313,6 +319,8 @@ module sj_keymgr
       .zero_slot (reg_km_zero_slot),
       .rd        (seq_km_enc_rd),
       .rd_slot   (seq_km_enc_slot),
+      .clear_rd  (zero_clear),
+      .clear_slot(zr_slot_q[SlotIdxW-1:0]),
       .rsp       (km_seq_enc_key)
   );
 
@@ -329,6 +337,8 @@ module sj_keymgr
       .zero_slot (reg_km_zero_slot),
       .rd        (twk_km_rd),
       .rd_slot   (twk_km_slot),
+      .clear_rd  (zero_clear),
+      .clear_slot(zr_slot_q[SlotIdxW-1:0]),
       .rsp       (km_twk_key)
   );
 
@@ -345,6 +355,8 @@ module sj_keymgr
       .zero_slot (reg_km_zero_slot),
       .rd        (seq_km_dec_rd),
       .rd_slot   (seq_km_dec_slot),
+      .clear_rd  (zero_clear),
+      .clear_slot(zr_slot_q[SlotIdxW-1:0]),
       .rsp       (km_seq_dec_key)
   );
 

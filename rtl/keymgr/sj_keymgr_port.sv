@@ -1,4 +1,7 @@
-// One slot RAM and its reader, with the slot state registered beside the read
+// One slot RAM and its reader, with the slot state registered beside the
+// read. Key bits leave only in the cycle that answers a read of a valid slot
+// that is not closing. The RAM keeps its last read word at its output, so
+// after a zeroize write an idle port reads the zeroed row once (clear_rd).
 module sj_keymgr_port
   import sj_pkg::*;
 #(
@@ -15,12 +18,18 @@ module sj_keymgr_port
     input  logic        [   SlotW-1:0] zero_slot,
     input  logic                       rd,
     input  logic        [   SlotW-1:0] rd_slot,
+    input  logic                       clear_rd,
+    input  logic        [SlotIdxW-1:0] clear_slot,
     output key_rsp_t                   rsp
 );
 
   logic in_range;
   slot_state_t selected;
   slot_state_t read_state_q;
+  logic read_open;
+  logic read_open_q;
+  logic ram_rd_en;
+  logic [SlotIdxW-1:0] ram_rd_addr;
   logic [KeyW-1:0] ram_data;
 
   if (NumSlots >= (1 << SlotW)) begin : g_full
@@ -38,6 +47,8 @@ module sj_keymgr_port
     end
   end
 
+  assign read_open = rd && selected.valid && !selected.closing;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_state_q <= '0;
@@ -45,6 +56,18 @@ module sj_keymgr_port
       read_state_q <= selected;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q <= 1'b0;
+    end else begin
+      read_open_q <= read_open;
+    end
+  end
+
+  // Clearing read when the port has no read of its own
+  assign ram_rd_en   = (rd && in_range) || clear_rd;
+  assign ram_rd_addr = (rd && in_range) ? rd_slot[SlotIdxW-1:0] : clear_slot;
 
   sj_ram_1r1w #(
       .Depth(NumSlots),
@@ -54,13 +77,12 @@ module sj_keymgr_port
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
-      .rd_en  (rd && in_range),
-      .rd_addr(rd_slot[SlotIdxW-1:0]),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
       .rd_data(ram_data)
   );
 
-  // Key bits leave only for a slot that is valid and not closing
-  assign rsp.key = (read_state_q.valid && !read_state_q.closing) ? ram_data : '0;
+  assign rsp.key = read_open_q ? ram_data : '0;
   assign rsp.valid = read_state_q.valid;
   assign rsp.closing = read_state_q.closing;
   assign rsp.key256 = read_state_q.key256;
