@@ -105,3 +105,11 @@ synth:
 
 pnr:
 	@NUM_CORES=3 bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
+
+# Top-level harness with every signal public, for tests that read the whole design state
+# through the Verilator scope table. Its own tests are in dv/top/public.
+$(BUILD)/top_%_public/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) --public-flat-rw -Mdir $(@D) -o Vtb \
+	  -f rtl/sj_$*.f -f dv/top/files.f $(wildcard rtl/chk/*.sv) $(wildcard $(CURDIR)/dv/top/*.cpp) \
+	  $(wildcard $(CURDIR)/dv/top/public/*.cpp) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)

@@ -130,6 +130,14 @@ Test plan
      - done within 96 cycles under full traffic with AES-128 and AES-256
        contexts alternating, a slot zeroized between two units (13), a load
        aborted by a zeroize
+   * - key clearing
+     - ``key_clear`` (the build with every signal public)
+     - no 32-bit word of a slot's ``K``, ``K_T``, reverse material or any of
+       their round keys in any signal after its zeroize, with no traffic
+       after the zeroize and with another slot's traffic running, nor of a
+       refused key or of the KEK round keys after a refused or aborted
+       load. The same scan finds the words while traffic runs and before
+       the zeroize.
    * - reset
      - ``reset_mid_traffic``
      - reset in mid-traffic, between the APB setup and access phases and

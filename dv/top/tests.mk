@@ -1,5 +1,5 @@
 # Top-level builds and tests run by make test
-TOP_BUILDS := small large
+TOP_BUILDS := small large small_public
 TOP_TESTS := \
   small:model_selftest \
   small:basic_enc \
@@ -21,6 +21,7 @@ TOP_TESTS := \
   small:throughput_small \
   small:latency \
   small:alpha_jump \
+  small_public:key_clear \
   large:basic_enc \
   large:basic_dec \
   large:roundtrip \

@@ -22,6 +22,7 @@ constexpr int kLatency = 28;
 constexpr int kRandomBlocks = 24000;
 constexpr uint64_t kCycleLimit = 400000;
 constexpr int kStallLimit = kLatency + 8;
+constexpr uint32_t kStageMask = (1u << kLatency) - 1;
 
 using Block = std::array<uint8_t, 16>;
 using Key = std::array<uint8_t, 32>;
@@ -231,6 +232,7 @@ class Bench {
   uint64_t checks() const { return checks_; }
   uint64_t outputs() const { return outputs_; }
   uint64_t delivered() const { return accepted_ - dropped_; }
+  uint64_t stage_checks() const { return stage_checks_; }
 
  private:
   void drive_idle() {
@@ -245,11 +247,14 @@ class Bench {
   void tick() {
     // Settle the new inputs before the edge so that assertions sample them
     dut_.eval();
+    bool entering = dut_.in_valid != 0;
+    bool in_reset = dut_.rst_n == 0;
     dut_.clk = 1;
     dut_.eval();
     dut_.clk = 0;
     dut_.eval();
     cycle_++;
+    check_stage_keys(entering, in_reset);
     if (cycle_ > kCycleLimit) {
       std::printf("FAIL aes_dec: cycle limit reached\n");
       std::exit(1);
@@ -258,6 +263,23 @@ class Bench {
       std::printf("FAIL aes_dec: watchdog, no output for a pending block\n");
       std::exit(1);
     }
+  }
+
+  // Register i loads a block when register i-1 held one (the input for register 0), and a
+  // register that loaded none must hold a zero key window. Reset empties the valid chain.
+  void check_stage_keys(bool entering, bool in_reset) {
+    uint32_t loaded = ((occupied_ << 1) | (entering ? 1u : 0u)) & kStageMask;
+    occupied_ = in_reset ? 0 : loaded;
+    for (int i = 0; i < kLatency; i++) {
+      bool zero = (dut_.stage_key_zero >> i) & 1;
+      bool busy = (loaded >> i) & 1;
+      if (busy) {
+        expect(!zero, "stage " + std::to_string(i) + " holds a block but a zero key window");
+      } else {
+        expect(zero, "stage " + std::to_string(i) + " holds no block but a key window");
+      }
+    }
+    stage_checks_++;
   }
 
   void check_output() {
@@ -284,6 +306,8 @@ class Bench {
   uint64_t outputs_ = 0;
   uint64_t accepted_ = 0;
   uint64_t dropped_ = 0;
+  uint32_t occupied_ = 0;
+  uint64_t stage_checks_ = 0;
 };
 
 }  // namespace
@@ -386,6 +410,7 @@ int main(int argc, char** argv) {
   bench.expect(size_switches > kRandomBlocks / 4, "too few key size changes between adjacent blocks");
   bench.expect(longest_burst >= 300, "no long run of back-to-back blocks");
   bench.expect(bench.outputs() == bench.delivered(), "output count");
+  bench.expect(bench.stage_checks() > kRandomBlocks, "stage key windows not checked");
   bench.expect(bench.outputs() + kLatency >= 2 + kRandomBlocks, "too few blocks checked");
   std::printf("PASS aes_dec (%llu checks)\n", static_cast<unsigned long long>(bench.checks()));
   return 0;

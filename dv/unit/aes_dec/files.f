@@ -7,5 +7,6 @@ rtl/aes/sj_aes_dec_round.sv
 rtl/aes/sj_aes_dec_lane.sv
 rtl/chk/sj_lane_ctl_chk.sv
 rtl/chk/sj_aes_dec_lane_chk.sv
+rtl/chk/sj_aes_round_chk.sv
 dv/unit/aes_dec/sj_aes_dec_tb.sv
 --top-module sj_aes_dec_tb

@@ -14,6 +14,7 @@ module sj_aes_dec_tb
     output logic              out_valid,
     output logic [BlockW-1:0] out_block,
     output logic [  TagW-1:0] out_tag,
+    output logic [LaneLatency-1:0] stage_key_zero,
     input  logic [       7:0] sbox_in,
     output logic [       7:0] sbox_out
 );
@@ -37,5 +38,12 @@ module sj_aes_dec_tb
       .in_byte (sbox_in),
       .out_byte(sbox_out)
   );
+
+  // Key window of each pipeline register, zero or not
+  for (genvar r = 1; r <= LaneLatency / 2; r++) begin : g_stage_key
+    assign stage_key_zero[2*r-2] = {u_lane.g_round[r].u_round.sub_q.key,
+                                    u_lane.g_round[r].u_round.sub_q.sub_word} == '0;
+    assign stage_key_zero[2*r-1] = u_lane.g_round[r].u_round.mix_q.key == '0;
+  end
 
 endmodule

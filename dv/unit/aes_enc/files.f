@@ -6,5 +6,6 @@ rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_enc_lane.sv
 rtl/chk/sj_lane_ctl_chk.sv
 rtl/chk/sj_aes_enc_lane_chk.sv
+rtl/chk/sj_aes_round_chk.sv
 dv/unit/aes_enc/sj_aes_enc_tb.sv
 --top-module sj_aes_enc_tb

@@ -10,6 +10,8 @@ rtl/keymgr/sj_keymgr_port.sv
 rtl/keymgr/sj_keymgr_unwrap.sv
 rtl/keymgr/sj_keymgr.sv
 rtl/chk/sj_keymgr_chk.sv
+rtl/chk/sj_keymgr_port_chk.sv
+rtl/chk/sj_aes_round_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
 rtl/chk/sj_aes_dec_lane_chk.sv
 dv/unit/keymgr/sj_keymgr_tb.sv

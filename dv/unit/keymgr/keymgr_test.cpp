@@ -244,6 +244,7 @@ class Bench {
   // Inputs settle with the clock low before the rising edge.
   void tick() {
     top_->eval();
+    const bool read[3] = {top_->enc_rd != 0, top_->dec_rd != 0, top_->twk_rd != 0};
     context_->timeInc(1);
     top_->clk = 1;
     top_->eval();
@@ -256,6 +257,12 @@ class Bench {
       std::exit(1);
     }
     check(cycle_ < kCycleLimit, "cycle watchdog");
+
+    // A port gives key bits only in the cycle after a read
+    const Bytes zero(32, 0);
+    check(read[0] || get_bytes(top_->enc_key, 32) == zero, "K port shows key bits with no read");
+    check(read[1] || get_bytes(top_->dec_key, 32) == zero, "reverse-material port shows key bits with no read");
+    check(read[2] || get_bytes(top_->twk_key, 32) == zero, "K_T port shows key bits with no read");
     top_->load_start = 0;
     top_->zero_start = 0;
     top_->enc_rd = 0;
@@ -322,6 +329,10 @@ class Bench {
     top_->eval();
     return {Bytes(), flag(top_->sel_flags, 2), flag(top_->sel_flags, 1), flag(top_->sel_flags, 0), top_->sel_gen};
   }
+
+  Bytes ram_out_k() { return get_bytes(top_->ram_out_k, 32); }
+  Bytes ram_out_t() { return get_bytes(top_->ram_out_t, 32); }
+  Bytes ram_out_rev() { return get_bytes(top_->ram_out_rev, 32); }
 
   void peek(int row, Bytes& k, Bytes& t, Bytes& rev) {
     top_->peek_row = row;
@@ -793,6 +804,29 @@ void test_zeroize(Bench& bench) {
     bench.finish_zeroize();
     bench.check_row_zero(slot, "zeroize");
     bench.check_slot(slot, "zeroize");
+  }
+
+  // One read and then none: the RAM outputs keep the last rows read until the
+  // zeroize reads the cleared row
+  for (const bool key256 : {false, true}) {
+    const int slot = random_empty_slot(bench);
+    load_ok(bench, slot, key256, "RAM output setup");
+    const Slot before = bench.model(slot);
+    bench.present_read(slot);
+    bench.tick();
+    bench.tick();
+    bench.check(bench.ram_out_k() == pad32(before.k) && bench.ram_out_t() == pad32(before.t) &&
+                    bench.ram_out_rev() == reverse_material(before.k),
+                "RAM outputs do not hold slot %d after its read", slot);
+    bench.check(bench.enc().key == Bytes(32, 0) && bench.twk().key == Bytes(32, 0) &&
+                    bench.dec().key == Bytes(32, 0),
+                "ports show slot %d a cycle after its read", slot);
+    bench.start_zeroize(slot);
+    while (bench.zero_pending()) bench.tick();
+    bench.check(bench.ram_out_k() == Bytes(32, 0) && bench.ram_out_t() == Bytes(32, 0) &&
+                    bench.ram_out_rev() == Bytes(32, 0),
+                "RAM outputs still hold words when the zeroize of slot %d is done", slot);
+    bench.finish_zeroize();
   }
 
   // Empty slot, still a new generation

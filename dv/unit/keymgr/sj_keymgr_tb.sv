@@ -45,6 +45,9 @@ module sj_keymgr_tb
     output logic [              KeyW-1:0] peek_t,
     output logic [              KeyW-1:0] peek_rev,
     output logic                          engine_empty,
+    output logic [              KeyW-1:0] ram_out_k,
+    output logic [              KeyW-1:0] ram_out_t,
+    output logic [              KeyW-1:0] ram_out_rev,
     input  logic                          lane_in_valid,
     input  logic [            BlockW-1:0] lane_in_block,
     input  logic [                   7:0] lane_in_tag,
@@ -130,6 +133,9 @@ module sj_keymgr_tb
   assign peek_k = u_dut.u_port_enc.u_ram.mem_q[peek_row];
   assign peek_t = u_dut.u_port_twk.u_ram.mem_q[peek_row];
   assign peek_rev = u_dut.u_port_dec.u_ram.mem_q[peek_row];
+  assign ram_out_k = u_dut.u_port_enc.u_ram.rd_data;
+  assign ram_out_t = u_dut.u_port_twk.u_ram.rd_data;
+  assign ram_out_rev = u_dut.u_port_dec.u_ram.rd_data;
   assign engine_empty = {u_dut.u_unwrap.a_q,
                          u_dut.u_unwrap.r_q,
                          u_dut.u_unwrap.key_hi_q,
