@@ -216,9 +216,11 @@ class Bench {
   }
 
   // Register i loads a block when register i-1 held one (the input for register 0), and a
-  // register that loaded none must hold a zero key window. Reset empties the valid chain.
+  // register that loaded none must hold a zero key window. Reset empties the valid chain at
+  // once, but register 0 still loads from the input.
   void check_stage_keys(bool entering, bool in_reset) {
-    uint32_t loaded = ((occupied_ << 1) | (entering ? 1u : 0u)) & kStageMask;
+    uint32_t held = in_reset ? 0 : occupied_;
+    uint32_t loaded = ((held << 1) | (entering ? 1u : 0u)) & kStageMask;
     occupied_ = in_reset ? 0 : loaded;
     for (int i = 0; i < kLatency; i++) {
       bool zero = (dut_.stage_key_zero >> i) & 1;
