@@ -4,19 +4,19 @@ module sj_aes_enc_tb
 #(
     parameter int TagW = 16
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              in_valid,
-    input  logic [BlockW-1:0] in_block,
-    input  logic [  KeyW-1:0] in_key,
-    input  logic              in_key256,
-    input  logic [  TagW-1:0] in_tag,
-    output logic              out_valid,
-    output logic [BlockW-1:0] out_block,
-    output logic [  TagW-1:0] out_tag,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  logic [     BlockW-1:0] in_block,
+    input  logic [       KeyW-1:0] in_key,
+    input  logic                   in_key256,
+    input  logic [       TagW-1:0] in_tag,
+    output logic                   out_valid,
+    output logic [     BlockW-1:0] out_block,
+    output logic [       TagW-1:0] out_tag,
     output logic [LaneLatency-1:0] stage_key_zero,
-    input  logic [       7:0] sbox_in,
-    output logic [       7:0] sbox_out
+    input  logic [            7:0] sbox_in,
+    output logic [            7:0] sbox_out
 );
 
   sj_aes_enc_lane #(
