@@ -245,6 +245,7 @@ class Bench {
   void tick() {
     top_->eval();
     const bool read[3] = {top_->enc_rd != 0, top_->dec_rd != 0, top_->twk_rd != 0};
+    const bool in_reset = top_->rst_n == 0;
     context_->timeInc(1);
     top_->clk = 1;
     top_->eval();
@@ -258,11 +259,12 @@ class Bench {
     }
     check(cycle_ < kCycleLimit, "cycle watchdog");
 
-    // A port gives key bits only in the cycle after a read
+    // A port gives key bits only in the cycle after a read. The flops start
+    // from random values and are checked from the first edge out of reset.
     const Bytes zero(32, 0);
-    check(read[0] || get_bytes(top_->enc_key, 32) == zero, "K port shows key bits with no read");
-    check(read[1] || get_bytes(top_->dec_key, 32) == zero, "reverse-material port shows key bits with no read");
-    check(read[2] || get_bytes(top_->twk_key, 32) == zero, "K_T port shows key bits with no read");
+    check(in_reset || read[0] || get_bytes(top_->enc_key, 32) == zero, "K port shows key bits with no read");
+    check(in_reset || read[1] || get_bytes(top_->dec_key, 32) == zero, "reverse-material port shows key bits with no read");
+    check(in_reset || read[2] || get_bytes(top_->twk_key, 32) == zero, "K_T port shows key bits with no read");
     top_->load_start = 0;
     top_->zero_start = 0;
     top_->enc_rd = 0;
