@@ -120,7 +120,6 @@ synth:
 pnr:
 	@NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
 
-
 # Top-level harness with every signal public, for tests that read the whole design state
 # through the Verilator scope table. Its own tests are in dv/top/public.
 $(BUILD)/top_%_public/Vtb: FORCE
