@@ -493,7 +493,7 @@ class Env {
     held_ = 0;
     key_read_ = false;
     offer_ = Offer{};
-    steal_wait_ = false;
+    steal_waits_ = 0;
     block_until_ = -1;
     last_chunk_io_ = -1;
     xyx_io_ = -1;
@@ -642,7 +642,7 @@ class Env {
 
   // Cycles in which a tail or its recombined block may hold the issue stage
   void count_steal(long cycle) {
-    bool blocked = steal_wait_ || cycle <= block_until_;
+    bool blocked = steal_waits_ > 0 || cycle <= block_until_;
     steal_count_.push_back((steal_count_.empty() ? 0 : steal_count_.back()) + blocked);
   }
 
@@ -668,7 +668,7 @@ class Env {
       const Group& group = pending_.front();
       bool live = cycle >= live_from_;
       bool may = live && credit_ >= group.count && (!group.tq_pop || tq_driven_);
-      bool must = may && !(tweak_slot_ && tl_driven_) && !steal_wait_ && cycle > block_until_;
+      bool must = may && !(tweak_slot_ && tl_driven_) && steal_waits_ == 0 && cycle > block_until_;
       if (ready && !may) return fail(cycle, "group taken without a credit or tweak");
       if (must && !ready) {
         char text[120];
@@ -707,7 +707,7 @@ class Env {
         Expected expect = group.expect[l];
         expect.accept_cycle = cycle;
         flight_.push_back(expect);
-        if (expect.tail) steal_wait_ = true;
+        if (expect.tail) steal_waits_++;
       }
       if (group.report) reports_.push_back({group.ctx, group.report_code});
       if (!group.idle && group.chunk_first) {
@@ -860,7 +860,7 @@ class Env {
       stat_recombs_++;
       stat_recomb_failed_ += expect.fail;
       block_until_ = cycle + ((lanes_ == 1 || offer_.report) ? 1 : 0);
-      steal_wait_ = false;
+      steal_waits_--;
       offer_.active = false;
       checks_++;
     } else if (offer_driven_ && tweak_slot_ && tl_driven_) {
@@ -1557,7 +1557,7 @@ class Env {
   bool tl_driven_ = false;
   bool offer_driven_ = false;
   Offer offer_;
-  bool steal_wait_ = false;
+  int steal_waits_ = 0;
   long block_until_ = -1;
   std::vector<long> steal_count_;
   int burst_left_ = 0;
