@@ -114,7 +114,9 @@ exist yet says so.
        takes a fresh one.
      - ``unit-seq_enc``, ``unit-seq_dec``, ``unit-cts``, ``unit-cts_l2``, and
        the assertion ``credits_home_when_empty`` of ``sj_credit_chk`` in every
-       top-level test. No top-level test sends units with a tail yet.
+       top-level test, ``top-*-cts_long_run`` (300 units of 520 bytes a
+       direction against a slow egress) and ``top-large-cts_interleave``
+       (all 256 contexts waiting for a tail at once)
    * - DR12
      - Chunks X1, Y (one block) and X2 with no bubble. X2's tweak record is
        read before X1's final tweak is written, and matching only at read
