@@ -276,6 +276,8 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<Vtb_ctx> dut_;
   unsigned num_ctx_ = 0;
+  bool status_q_[3] = {false, false, false};
+  unsigned status_sel_q_ = 0;
   unsigned num_ns_ = 0;
   NsEntry table_[32];
   std::unique_ptr<Model> model_;
@@ -573,6 +575,7 @@ class Bench {
     dut_->eval();
     dut_->rst_n = 1;
     dut_->eval();
+    status_q_[0] = status_q_[1] = status_q_[2] = false;
   }
 
   void clear_inputs() {
@@ -967,15 +970,21 @@ class Bench {
       if ((dut_->eg_ctx_free_valid >> d) & 1) freed.push_back((dut_->eg_ctx_free_ctx >> (8 * d)) & 0xff);
     }
 
-    // Context bits of the selected context
+    // Context bits of the selected context, which leave from flops one cycle later
     unsigned sel = dut_->reg_ctx_sel;
     bool busy = model_->busy(sel);
     bool dir = sel < num_ctx_ && model_->dir(sel);
     bool pend = model_->pending(sel);
-    if (dut_->ctx_reg_busy != busy || dut_->ctx_reg_dir != dir || dut_->ctx_reg_pending != pend) {
-      fail(fmt("context %u bits busy %d dir %d pending %d, expected %d %d %d", sel, dut_->ctx_reg_busy,
-               dut_->ctx_reg_dir, dut_->ctx_reg_pending, busy, dir, pend));
+    if (dut_->ctx_reg_busy != status_q_[0] || dut_->ctx_reg_dir != status_q_[1] ||
+        dut_->ctx_reg_pending != status_q_[2]) {
+      fail(fmt("context %u bits busy %d dir %d pending %d, expected %d %d %d", status_sel_q_,
+               dut_->ctx_reg_busy, dut_->ctx_reg_dir, dut_->ctx_reg_pending, status_q_[0],
+               status_q_[1], status_q_[2]));
     }
+    status_q_[0] = busy;
+    status_q_[1] = dir;
+    status_q_[2] = pend;
+    status_sel_q_ = sel;
     checks_++;
 
     // Descriptor handshake
