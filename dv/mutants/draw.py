@@ -36,7 +36,7 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|last|first|fail|count|c
 SKIP = re.compile(r"^\s*(//|input|output|parameter|localparam|import|module|endmodule|typedef|for \(|logic\b.*;\s*$)")
 
 # Units whose lines are drawn, and the test that must catch a fault in a file
-UNITS = ["aes", "keymgr", "ingress", "ctx", "scope", "tweak", "seq", "egress", "regs"]
+UNITS = ["aes", "keymgr", "ingress", "ctx", "scope", "tweak", "seq", "egress", "regs", "cts"]
 GENERATED = {"rtl/tweak/sj_alpha_pow_table.sv"}
 
 
