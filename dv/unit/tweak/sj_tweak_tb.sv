@@ -70,6 +70,10 @@ module sj_tweak_tb
     output logic              setup_done,
     output logic [  CtxW-1:0] setup_ctx,
 
+    output logic                err_valid,
+    output logic [    CtxW-1:0] err_ctx,
+    output logic [ErrCodeW-1:0] err_code,
+
     output logic mismatch
 );
 
@@ -125,6 +129,8 @@ module sj_tweak_tb
   tweak_rec_t                              gen_init_rec        [2];
   logic           [       1:0]             gen_setup_done;
   logic           [  CtxW-1:0]             gen_setup_ctx       [2];
+  logic           [       1:0]             gen_err_valid;
+  err_rpt_t                                gen_err             [2];
   logic           [       1:0]             gen_busy;
   logic           [       1:0]             gen_done;
   commit_result_e                          gen_result          [2];
@@ -192,7 +198,9 @@ module sj_tweak_tb
         .twk_seq_init_ctx   (gen_init_ctx[build]),
         .twk_seq_init_rec   (gen_init_rec[build]),
         .twk_ctx_setup_done (gen_setup_done[build]),
-        .twk_ctx_setup_ctx  (gen_setup_ctx[build])
+        .twk_ctx_setup_ctx  (gen_setup_ctx[build]),
+        .twk_reg_err_valid  (gen_err_valid[build]),
+        .twk_reg_err        (gen_err[build])
     );
   end
 
@@ -231,6 +239,9 @@ module sj_tweak_tb
   assign init_epoch = gen_init_rec[0].epoch;
   assign setup_done = gen_setup_done[0];
   assign setup_ctx = gen_setup_ctx[0];
+  assign err_valid = gen_err_valid[0];
+  assign err_ctx = gen_err[0].ctx;
+  assign err_code = gen_err[0].code;
 
   always_comb begin
     for (int dir = 0; dir < 2; dir++) begin
@@ -251,7 +262,8 @@ module sj_tweak_tb
         (gen_km_rd[0] && gen_km_slot[0] != gen_km_slot[1]) ||
         (gen_tq_valid[0] != gen_tq_valid[1]) || (gen_init_valid[0] != gen_init_valid[1]) ||
         (gen_setup_done[0] != gen_setup_done[1]) || (gen_lane_valid[1] != 1'b0) ||
-        (gen_busy[0] != gen_busy[1]) || (gen_done[0] != gen_done[1]);
+        (gen_busy[0] != gen_busy[1]) || (gen_done[0] != gen_done[1]) ||
+        (gen_err_valid[0] != gen_err_valid[1]) || (gen_err_valid[0] && gen_err[0] != gen_err[1]);
     for (int dir = 0; dir < 2; dir++) begin
       if (gen_tq_valid[0][dir] && gen_tq[0][dir] != gen_tq[1][dir]) begin
         mismatch = 1'b1;

@@ -1,4 +1,4 @@
-// Tweak generator unit test: unit and first tweaks against OpenSSL, grant order, reservations and failures
+// Tweak generator unit test: unit and first tweaks against OpenSSL, grant order, reservations, failures and their reports
 #include <openssl/evp.h>
 
 #include <array>
@@ -221,6 +221,7 @@ class Bench {
   // Counters for the summary
   uint64_t entries_checked[2] = {0, 0};
   uint64_t records_checked = 0;
+  uint64_t reports_checked = 0;
   uint64_t code_seen[32] = {};
   uint64_t prefail_seen = 0;
   uint64_t grants[kRequesters] = {0, 0, 0};
@@ -253,7 +254,7 @@ class Bench {
       top_->clk = 0;
       top_->eval();
       if (top_->req_ready || top_->tq_valid || top_->init_valid || top_->km_rd || top_->busy || top_->done ||
-          top_->setup_done || top_->lane_tweak) {
+          top_->setup_done || top_->lane_tweak || top_->err_valid) {
         fail("outputs active in reset");
       }
       top_->clk = 1;
@@ -696,6 +697,23 @@ class Bench {
     }
     bool written = record && init_ready_[record->job.req.dir];
     if (t->setup_done != written) fail("setup done %d, expected %d (cycle %llu)", t->setup_done, written, ull(cycle));
+
+    // Error report for a first tweak that failed on its scope or slot, in the
+    // cycle its record is written. A request that arrived failed was reported
+    // by intake and reports nothing here.
+    bool report = written && record->fail && !record->job.req.fail;
+    if (t->err_valid != report) {
+      fail("error report valid %d, expected %d (record written %d, cycle %llu)", t->err_valid, report, written,
+           ull(cycle));
+    }
+    if (report) {
+      ++checks_;
+      ++reports_checked;
+      if (t->err_ctx != uint32_t(record->job.req.ctx) || t->err_code != uint32_t(record->code)) {
+        fail("error report for ctx %u code %u, expected ctx %d code %d (cycle %llu)", t->err_ctx, t->err_code,
+             record->job.req.ctx, record->code, ull(cycle));
+      }
+    }
     if (record) {
       const Result& r = *record;
       check_record(r);
@@ -1032,6 +1050,7 @@ int main(int argc, char** argv) {
   if (b.setup_top_count < 9) fail("too few starts at j = 2^20 - 1 were measured");
   std::printf("entries: encrypt %llu, decrypt %llu, first tweaks %llu, lane slots %llu\n", ull(b.entries_checked[0]),
               ull(b.entries_checked[1]), ull(b.records_checked), ull(b.lane_slots));
+  std::printf("error reports of failed first tweaks: %llu\n", ull(b.reports_checked));
   std::printf("grants %llu/%llu/%llu, cycles held back by a full queue %llu/%llu/%llu\n", ull(b.grants[0]),
               ull(b.grants[1]), ull(b.grants[2]), ull(b.blocked_cycles[0]), ull(b.blocked_cycles[1]),
               ull(b.blocked_cycles[2]));
@@ -1042,7 +1061,7 @@ int main(int argc, char** argv) {
                                b.code_seen[11],     b.code_seen[12],     b.code_seen[13],
                                b.blocked_cycles[0], b.blocked_cycles[1], b.blocked_cycles[2],
                                b.jumps,             b.jumps_last_block,  b.xts_checked,
-                               b.failed_with_block, b.direct_after_jump};
+                               b.failed_with_block, b.direct_after_jump, b.reports_checked};
   for (uint64_t count : minimums) {
     if (count < 100) fail("a result or stall case was seen fewer than 100 times");
   }
