@@ -91,6 +91,7 @@ Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
   slot_keys_.resize(build_.num_slots);
   ns_known_.assign(build_.num_ns, false);
   ns_cfg_.resize(build_.num_ns);
+  ns_quiet_until_.assign(build_.num_ns, 0);
   trace_ = context->commandArgsPlusMatch("trace")[0] != '\0';
   keep_going_ = context->commandArgsPlusMatch("keep_going")[0] != '\0';
   Vsj_top& t = *top_;
@@ -177,6 +178,26 @@ void Env::step() {
     fail("assertion failed, see the message above");
   }
   if (pending() && cycle_ - last_progress_ > kWatchdogCycles) {
+    if (trace_) {
+      for (int dir = 0; dir < 2; dir++) {
+        if (ingress_[dir].queue.empty()) continue;
+        const ChunkTx& chunk = ingress_[dir].queue.front();
+        std::printf("%s ingress head: ctx %u, waits for descriptor %" PRId64 " (%s), tvalid %d\n",
+                    dir_name(dir), chunk.in.ctx, chunk.wait_desc,
+                    desc_accepted_.count(chunk.wait_desc) != 0 ? "accepted" : "not accepted",
+                    ingress_[dir].valid ? 1 : 0);
+      }
+      if (desc_valid_) {
+        std::printf("descriptor %" PRId64 " on the port: ctx %u ns %u\n", desc_current_.id,
+                    desc_current_.desc.ctx, desc_current_.desc.ns);
+      }
+      for (const DescTx& tx : desc_queue_) {
+        std::printf("descriptor %" PRId64 " queued: ctx %u ns %u wait_free %d quiet %d busy %d\n",
+                    tx.id, tx.desc.ctx, tx.desc.ns, tx.wait_free ? 1 : 0,
+                    ns_quiet(tx.desc.ns) ? 1 : 0,
+                    tx.desc.ctx < build_.num_ctx && model_.ctx_busy(tx.desc.ctx) ? 1 : 0);
+      }
+    }
     fail(format("watchdog: no transfer for %" PRIu64 " cycles with work pending "
                 "(enc in %zu, dec in %zu, desc %zu, enc out %zu, dec out %zu chunks)",
                 kWatchdogCycles, ingress_[kEnc].queue.size(), ingress_[kDec].queue.size(),
@@ -230,6 +251,7 @@ void Env::assert_reset() {
   for (auto& codes : ctx_codes_) codes.clear();
   for (auto& keys : slot_keys_) keys.clear();
   std::fill(ns_known_.begin(), ns_known_.end(), false);
+  std::fill(ns_quiet_until_.begin(), ns_quiet_until_.end(), 0);
   commands_.clear();
   model_.set_kek(kek_.empty() ? Bytes(32, 0).data() : kek_.data(), kek_valid_);
 }
@@ -476,6 +498,8 @@ void Env::sample_egress(int dir) {
 void Env::drive_desc() {
   if (!rst_n_) desc_valid_ = false;
   if (rst_n_ && !desc_valid_ && !desc_queue_.empty() && !chance(gap_percent_)) {
+    // A descriptor held back by a namespace command keeps later ones of its context behind it
+    std::set<uint32_t> passed;
     for (auto it = desc_queue_.begin(); it != desc_queue_.end(); ++it) {
       bool head = it == desc_queue_.begin();
       bool ready = head;
@@ -483,6 +507,8 @@ void Env::drive_desc() {
         ready = it->desc.ctx >= build_.num_ctx ||
                 (!model_.ctx_busy(it->desc.ctx) && ctx_free_cycle_[it->desc.ctx] < cycle_);
       }
+      ready = ready && !ns_quiet(it->desc.ns) && passed.count(it->desc.ctx) == 0;
+      if (!ready) passed.insert(it->desc.ctx);
       if (ready) {
         desc_current_ = *it;
         desc_queue_.erase(it);
@@ -800,8 +826,35 @@ void Env::write_ns_staging(uint32_t ns, const sj::NsConfig& cfg) {
   wr(sj::reg::kNsLastHi, static_cast<uint32_t>(cfg.last >> 32));
 }
 
+// Intake reads the namespace entry well before the handshake, and a commit changes the entry
+// only when its checks end, so a descriptor that meets a command on its namespace may see
+// either state. For units without a tail both give the same egress counts and the exposure
+// rule judges the data. A failed descriptor holds no block, though, so with a tail the counts
+// differ, and we keep such descriptors off the port from before the command's write until the
+// command has finished.
+bool Env::ns_quiet(uint32_t ns) const {
+  if (ns >= build_.num_ns || !ns_known_[ns] || ns_cfg_[ns].unit_bytes % 16 == 0) return false;
+  return cycle_ <= ns_quiet_until_[ns];
+}
+
+void Env::quiet_ns(uint32_t ns) {
+  if (ns >= build_.num_ns) return;
+  ns_quiet_until_[ns] = UINT64_MAX;
+  const uint64_t start = cycle_;
+  auto waiting = [&] { return desc_valid_ && desc_current_.desc.ns == ns && ns_quiet(ns); };
+  while (waiting() && cycle_ - start < kWatchdogCycles) step();
+  check(!waiting(), format("descriptor for namespace %u still waiting before a command on it", ns));
+}
+
 uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   write_ns_staging(ns, cfg);
+  quiet_ns(ns);
+  if (trace_) {
+    std::printf("%" PRIu64 " commit ns %u unit_bytes %u first 0x%" PRIx64 " last 0x%" PRIx64
+                " rotate %u modulus %u shift %u base %u\n",
+                cycle_, ns, cfg.unit_bytes, cfg.first, cfg.last, cfg.rotate ? 1u : 0u,
+                cfg.modulus, cfg.shift, cfg.base);
+  }
   wr(sj::reg::kNsCmd, 1);
   const uint64_t index = record_command(Command::Commit, ns);
   // The entry applies from the write, for descriptors taken in while the commit runs
@@ -811,6 +864,7 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   }
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
   command_done(index);
+  if (ns < build_.num_ns) ns_quiet_until_[ns] = cycle_;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
@@ -822,10 +876,12 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
 
 uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
   wr(sj::reg::kNsSel, ns);
+  quiet_ns(ns);
   wr(sj::reg::kNsCmd, 2);
   const uint64_t index = record_command(Command::Disable, ns);
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace disable");
   command_done(index);
+  if (ns < build_.num_ns) ns_quiet_until_[ns] = cycle_;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);

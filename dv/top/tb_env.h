@@ -177,6 +177,8 @@ class Env {
   void finish_zeroize(uint32_t slot);
   uint32_t commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect = sj::kCommitOk);
   uint32_t disable_ns(uint32_t ns, uint32_t expect = sj::kCommitOk);
+  bool ns_quiet(uint32_t ns) const;
+  void quiet_ns(uint32_t ns);
   void write_ns_staging(uint32_t ns, const sj::NsConfig& cfg);
   void check_status_regs();
   void check_ctx_state(uint32_t ctx);
@@ -335,6 +337,8 @@ class Env {
   std::vector<std::vector<SlotKey>> slot_keys_;
   std::vector<bool> ns_known_;
   std::vector<sj::NsConfig> ns_cfg_;
+  // Descriptors of a namespace whose units have a tail wait while a command on it runs
+  std::vector<uint64_t> ns_quiet_until_;
   // Codes the design may hold per context; empty while the model's code is exact
   std::vector<std::set<uint32_t>> ctx_codes_;
   TrafficStats stats_;

@@ -287,6 +287,15 @@ class Bench {
   long checks_ = 0;
   long last_progress_ = 0;
 
+  // Context bits the design shows next cycle
+  struct CtxBits {
+    unsigned sel = 0;
+    bool busy = false;
+    bool dir = false;
+    bool pend = false;
+  };
+  CtxBits bits_;
+
   // Port state
   bool desc_shown_ = false;
   Desc desc_;
@@ -558,6 +567,7 @@ class Bench {
   // A falling edge on rst_n, so the asynchronous reset acts before any clock
   void reset(int cycles) {
     clear_inputs();
+    bits_ = CtxBits();
     dut_->rst_n = 1;
     dut_->eval();
     dut_->rst_n = 0;
@@ -967,16 +977,18 @@ class Bench {
       if ((dut_->eg_ctx_free_valid >> d) & 1) freed.push_back((dut_->eg_ctx_free_ctx >> (8 * d)) & 0xff);
     }
 
-    // Context bits of the selected context
-    unsigned sel = dut_->reg_ctx_sel;
-    bool busy = model_->busy(sel);
-    bool dir = sel < num_ctx_ && model_->dir(sel);
-    bool pend = model_->pending(sel);
-    if (dut_->ctx_reg_busy != busy || dut_->ctx_reg_dir != dir || dut_->ctx_reg_pending != pend) {
-      fail(fmt("context %u bits busy %d dir %d pending %d, expected %d %d %d", sel, dut_->ctx_reg_busy,
-               dut_->ctx_reg_dir, dut_->ctx_reg_pending, busy, dir, pend));
+    // Context bits of the selected context, one cycle behind the selection
+    if (dut_->ctx_reg_busy != bits_.busy || dut_->ctx_reg_dir != bits_.dir ||
+        dut_->ctx_reg_pending != bits_.pend) {
+      fail(fmt("context %u bits busy %d dir %d pending %d, expected %d %d %d", bits_.sel,
+               dut_->ctx_reg_busy, dut_->ctx_reg_dir, dut_->ctx_reg_pending, bits_.busy, bits_.dir,
+               bits_.pend));
     }
     checks_++;
+    bits_.sel = dut_->reg_ctx_sel;
+    bits_.busy = model_->busy(bits_.sel);
+    bits_.dir = bits_.sel < num_ctx_ && model_->dir(bits_.sel);
+    bits_.pend = model_->pending(bits_.sel);
 
     // Descriptor handshake
     if (dut_->desc_valid && dut_->desc_ready) {
