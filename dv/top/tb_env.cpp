@@ -1228,6 +1228,7 @@ void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32
     size_t unit = 0;
     bool unit_first = false;
     uint64_t in_cycle = 0;
+    uint64_t start_cycle = 0;  // arrival of the first block, the held one in a pair
     uint64_t out_cycle = 0;
     bool failed = false;
     int version = -1;
@@ -1253,6 +1254,7 @@ void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32
       for (size_t i = offset; i < offset + p.length; i++) {
         p.in_cycle = std::max(p.in_cycle, io.in_cycle[i]);
         p.out_cycle = std::max(p.out_cycle, io.out_cycle[i]);
+        if (i < offset + 16) p.start_cycle = p.in_cycle;
       }
       pieces.push_back(p);
       offset += p.length;
@@ -1377,16 +1379,18 @@ void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32
   }
 
   // A unit whose first piece came in after a disable or commit of the namespace finished must
-  // fail, when the I/O's descriptor was accepted before that command was written
+  // fail, when the I/O's descriptor was accepted before that command was written. In a unit of
+  // one block and a tail the first piece is the held block, which goes to the cipher on its own
+  // before the tail arrives, so its arrival starts the unit.
   for (const Piece& p : pieces) {
     if (!p.unit_first || p.failed) continue;
     for (const Command& command : commands_) {
       if ((command.kind == Command::Disable || command.kind == Command::Commit) &&
           command.target == d.ns && command.write > io.accepted && command.done != UINT64_MAX &&
-          p.in_cycle > command.done) {
+          p.start_cycle > command.done) {
         mismatch(who + format(": unit 0x%" PRIx64 " came in at cycle %" PRIu64
                               " after namespace %u changed at cycle %" PRIu64 " but is correct",
-                              d.unit + p.unit, p.in_cycle, d.ns, command.done));
+                              d.unit + p.unit, p.start_cycle, d.ns, command.done));
         break;
       }
     }
