@@ -458,9 +458,15 @@ first failure. A stealing pair counts as one piece here.
      - 
 
 A piece of a unit that started before a command is never correct with the
-key of another slot or with another namespace entry. A descriptor accepted
-while its namespace is disabled fails with code 1, and one accepted after a
-commit uses the new entry. Because pieces of the same I/O leave in order,
+key of another slot or with another namespace entry. Intake checks a
+descriptor against the namespace entry as it reads it when the checks
+start, which is up to 44 cycles before the handshake. A descriptor whose
+checks start while its namespace is disabled fails with code 1 (and holds no
+block), even when a commit completes before its handshake. A commit that
+completes after the checks start is caught at every unit by the epoch check
+(code 12), and the I/O keeps the unit size it was accepted with. A
+descriptor whose checks start after a commit completes uses the new entry.
+Because pieces of the same I/O leave in order,
 a test can check the rule by finding the first failed piece of each I/O and
 comparing every piece before it with the expected output.
 

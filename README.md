@@ -24,6 +24,10 @@ resolves a key slot for every data unit from per-namespace key scopes.
          |repack |--->| sj_xts_seq |<---+      |        |       |
          +-------+    | enc lanes  |<----------+--------+       |
                       +-----+------+           |                |
+                            v  ^ recombined    |                |
+                      +-----------+            |                |
+                      |  sj_cts   |            |                |
+                      +-----+-----+            |                |
                             v                  |                |
                       +-----------+            |                |
   write  <------------| sj_egress |            |                |
@@ -33,6 +37,10 @@ resolves a key slot for every data unit from per-namespace key scopes.
   in --->|ingress|--->| sj_xts_seq |<----------+                |
          |repack |    | dec lanes  |<---------------------------+
          +-------+    +-----+------+
+                            v  ^ recombined
+                      +-----------+
+                      |  sj_cts   |
+                      +-----+-----+
                             v
   read   <------------+-----------+
   out                 | sj_egress |
@@ -64,65 +72,43 @@ What works today, in both builds unless a line says otherwise:
 - key slots loaded only through RFC 3394 unwrap under the root-of-trust key,
   with the integrity, K equal to K_T and size checks, and zeroize under
   traffic
+- data units of any size from 16 bytes to 2^24 bytes, with ciphertext
+  stealing for units that are not a whole number of blocks (`sj_cts`, one
+  per direction): a held block waits in a per-context steal record for its
+  tail, which may arrive in a later chunk after chunks of any number of
+  other contexts
 - failed I/Os and units leave as zeros with the error flag, with an error
-  code per context, the APB4 register file and a level interrupt
+  code per context, the APB4 register file (one wait state per access) and
+  a level interrupt
+- namespace and slot commands may meet the traffic they affect, with the
+  outcome the specification gives for every timing
+- once a zeroize is acknowledged, no flop, latch or RAM output holds any
+  part of the slot's keys or round keys
 
-Not built yet: ciphertext stealing (a namespace unit must be whole blocks,
-and the commit refuses other sizes), and abort (`CTX_ABORT` answers
-`PSLVERR`).
+The block has no abort. An I/O that the host cannot finish is ended by
+sending its remaining bytes, or by a reset.
 
 ## Measured results
 
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
-| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.9%, dec 99.9% | enc 94.7%, dec 94.2% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
+| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.9%, dec 100.0% | enc 94.6%, dec 94.2% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
 | throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 99.1%, dec 99.2% | `make test` (`top-large-throughput_large_4k`) |
+| throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
-| zeroize acknowledged under full traffic | at most 96 cycles | 38 | | `make test` (`top-small-zeroize_traffic`) |
-| mutants killed | 30, at most 2 waived | 29 killed, 1 waived on the earlier table; M28 has since left it, and M30, drawn in its place, survives `unit-tweak` | | `make mutants`, `dv/mutants/run.sh one M30` |
-| line and branch coverage of `rtl/` | 90% | 517 of 525 lines, 684 of 688 branches before waivers; 100% after 12 waived points | | `make coverage` |
+| zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 40 | 40 | `make test` (`top-*-zeroize_in_flight`) |
+| words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
+| mutants killed | 30 drawn, at most 2 waived | MUTANTS | | `make mutants` |
+| line and branch coverage of `rtl/` | 90% | COVERAGE | | `make coverage` |
+| `.ci/run` | within two hours on two cores | CITIME | | `.ci/run` |
 
-The large-build figures were measured with `EgressDepth` at 80 pieces; at 48
-the credit loop held both directions near 71%.
+The 520-byte figures have no target. Each unit with a tail sends its
+recombined block through the cipher after the held block has left it, so it
+costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- Ciphertext stealing is not built, so data units must be a whole number of
-  blocks and review case DR11 has no test.
-- Abort is not built. Its rules (review cases DR14 and DR15) are in the
-  specification only.
-- Commands and traffic are never made to meet in the same cycle in the
-  top-level tests: namespace commits and zeroizes are given once the affected
-  data has drained, and the zeroize-under-traffic test zeroizes slots that
-  the traffic does not use in that moment.
-- A mid-unit start whose first chunk follows its descriptor at once holds
-  that direction's planner for the setup time (up to about 436 cycles behind
-  three other long jumps).
-- `make formal` fails: every unit-level proof passes, and the top-level
-  zeroize proof passes unbounded, but the top-level order and no-plaintext
-  proof at 4 contexts and 2 slots does not finish (no counterexample up to
-  cycle 41, while a whole I/O needs about 80 cycles). `formal` is therefore
-  not part of `make ci` yet. `doc/formal.rst` has the details.
-- Mutant M30 (`twk_reg_err_valid` asserted on every record write) survives
-  `unit-tweak`, so `make mutants` fails until the tweak testbench checks the
-  error report.
-- `make ci` has not been timed end to end on two cores. Before the changes
-  above it took about 52 minutes on 8 cores (32 without coverage), mostly for
-  Verilator builds of models with several AES lanes. It now builds every
-  model once instead of twice, and compiling the `_Slow` files at -O0 should
-  bring the small top-level build from 444 s to about 240 s of CPU time
-  (estimated from the compile groups in the table under Test command). The
-  large top-level build, the unit builds and the mutants have not been
-  measured on two cores, so the two-hour CI limit is not yet shown to hold.
-- `make synth` fails on both builds: `sj_tweak_gen` keeps a 4,128-bit
-  result delay line that the flow refuses as a memory, and port paths into
-  `sj_regs` (`paddr` to `prdata`, -555 ps), `sj_ctx` (`desc_valid` to
-  `desc_ready`, -484 ps) and `sj_keymgr` miss 1739 ps at the slow corner.
-  Every flop-to-flop path meets it. `make pnr` routes AES round 1 of each lane,
-  egress (small) and ingress (large) with positive slack at both corners and
-  no DRC, and `sj_regs` fails setup. `doc/implementation.rst` has the figures.
-- Repeated code left alone: the AES encrypt and decrypt unit tests share a
-  harness body, and the GF(2^4) helpers appear in both S-box files.
+KNOWN
 
 ## Documents
 
