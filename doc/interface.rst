@@ -460,7 +460,9 @@ first failure. A stealing pair counts as one piece here.
 A piece of a unit that started before a command is never correct with the
 key of another slot or with another namespace entry. Intake checks a
 descriptor against the namespace entry as it reads it when the checks
-start, which is up to 44 cycles before the handshake. A descriptor whose
+start, which is some cycles before the handshake (34 more for a unit size
+that is not a multiple of 16, and more while the first-tweak queue is
+full). A descriptor whose
 checks start while its namespace is disabled fails with code 1 (and holds no
 block), even when a commit completes before its handshake. A commit that
 completes after the checks start is caught at every unit by the epoch check
