@@ -108,7 +108,38 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-KNOWN
+- `make synth` was run on this design for the small build, which meets
+  1739 ps at the slow corner with every path, port paths included (worst
+  slack +42 ps, no memory over 4,096 bits). LARGE_SYNTH
+- `make pnr` has not been run on this design. Its default list now holds
+  `sj_regs` and `sj_ctx`. An earlier layout of `sj_ctx` failed setup by
+  625 ps on the context status path to the register file, which now leaves
+  from flops, and `sj_regs` failed on its read path, which is now
+  registered. Neither has been laid out again, so layout is not shown to
+  close.
+- `make formal` was not run on this design, which adds `sj_cts` to the
+  top-level proof. Before it, every unit-level proof and the top-level
+  zeroize proof passed, and the top-level order and no-plaintext proof at 4
+  contexts and 2 slots did not finish (no counterexample up to cycle 41,
+  while a whole I/O needs about 80 cycles). `formal` is not part of
+  `make ci`. `doc/formal.rst` has the details.
+- The soak tests keep descriptors of a namespace whose units have a tail off
+  the port while a commit or disable of that namespace runs. Such a
+  descriptor may fail (code 1, no block held) or run, depending on when its
+  checks started, and the scoreboard does not follow both byte counts, so
+  that meeting is not covered at the top level.
+- The port checker's no-plaintext assertion checks every beat of a chunk
+  after its first beat with the error flag, but no longer the first such
+  beat, because a tail shifts pieces against the beats.
+- The key-clearing scan (`top-small_public-key_clear`) runs on the small
+  build only.
+- `rtl/seq/sj_xts_seq.sv` is 718 lines, above the split at about 600 lines
+  of logic that the house style sets.
+- A mid-unit start whose first chunk follows its descriptor at once holds
+  that direction's planner for the setup time (up to about 436 cycles behind
+  three other long jumps).
+- Repeated code left alone: the AES encrypt and decrypt unit tests share a
+  harness body, and the GF(2^4) helpers appear in both S-box files.
 
 ## Documents
 
@@ -126,47 +157,25 @@ make ci
 
 `make ci` runs `lint` (Verilator -Wall and slang on both builds), `elab`
 (Yosys reads both builds and fails on a latch, a combinational loop, an
-undriven or a multiply driven net), `mutants-check` (every row of the mutant
-table still finds its old text on its line), `coverage` and `mutants`.
-`coverage` builds the 14 unit testbenches and both top-level builds once,
-with line and user coverage, and runs the 14 unit tests and 30 top-level
-tests on fixed seeds with assertions on. That one run is the test result and
-the coverage result, and it fails on a failing test or when lines or branches
-of `rtl/` fall below 90%. `mutants` applies each of the 30 deliberate test
-bugs in `dv/mutants/mutants.tsv` to a copy of the design and rebuilds only
-the testbench its test needs. `make test` runs the same tests on builds
-without coverage. `make formal` runs the SymbiYosys proofs in `formal/`.
+undriven or a multiply driven net), `mutants-check` (every row of the
+mutant table still finds its old text on its line), `coverage` and
+`mutants`. `coverage` builds every unit testbench and the top-level builds
+once, with line and user coverage, and runs the 16 unit tests and the 59
+top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
+That one run is both the test result and the coverage result, and it fails
+on a failing test or when lines or branches of `rtl/` fall below 90%.
+`mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv` to a
+copy of the design and rebuilds only the testbench its test needs. `make
+test` runs the same tests on builds without coverage, `make soak` runs the
+random soak test on more seeds for longer, and `make formal` runs the
+SymbiYosys proofs in `formal/`.
 
 The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, and
 OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
-and calls `make ci`. Builds, tests and mutants run `nproc` at a time, so CI
-sizes itself to the machine.
-
-Verilator's `_Slow` files (constructors and initial values) run once and are
-compiled at -O0, the rest at -O1 (`COPT`). Mutants build the same way with
-one compile job each. A mutant whose test runs into the 900-second time-out
-is reported as broken, not killed. We kept Verilator's default of one output group per build
-job, because compiling every split file on its own cost more CPU time.
-
-Build and run costs were measured on two cores (`taskset -c 0,1`) of a shared
-machine, so we give CPU time (user plus system) and not wall time:
-
-| what | CPU time | measured by |
-|---|---|---|
-| small top-level build, everything at -O1 (before) | 444 s | `make build/top_small/Vtb` |
-| one of the two `_Slow` compile groups of that build, -O1 and -O0 | 137 s and 32 s | g++ on the group file that `make build/top_small/Vtb` writes |
-| one of the two fast compile groups, -O1 and -O0 | 123 s and 40 s | the same |
-| small top-level build, every file compiled alone (`--output-groups 0`) | 533 s | `make build/top_small/Vtb` |
-| small top-level build, everything at -O0 | 221 s | `make build/top_small/Vtb COPT=-O0` |
-| unit builds, `_Slow` files at -O0 | `aes_enc` 175 s, `aes_dec` 167 s, `ctx` 47 s, `jump` 32 s, `egress`, `egress_l2`, `ingress` and `ingress_l2` 20 to 24 s each | `make build/unit/<name>/Vtb` |
-| the 20 small top-level tests, -O1 build | 80 s | the `make test` binary, one test at a time |
-| `top-small-basic_enc`, -O1 and -O0 builds | 1.0 s and 11.5 s | the same |
-| one mutant on the jump unit (M23), -O0 build | 37 s | `dv/mutants/run.sh one M23` |
-| one mutant on the tweak unit (M30), -O0 build and `_Slow`-only -O0 build | 459 s and 354 s | `dv/mutants/run.sh one M30` |
-
-The -O0 build halves the top-level build but makes the tests about ten times
-slower, so only the `_Slow` files use it. On the tweak unit a mutant costs
-less with the faster test, even though its build takes longer.
+and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
+Verilator's `_Slow` files (constructors and initial values) are compiled at
+-O0 and the rest at -O1 (`COPT`), which roughly halves a top-level build
+without slowing the tests.
 
 The mutant table lists deliberate test bugs. They are applied to copies of
 the design only, never to the product, and a mutant counts as killed when its
