@@ -98,9 +98,9 @@ sending its remaining bytes, or by a reset.
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 40 | 40 | `make test` (`top-*-zeroize_in_flight`) |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
-| mutants killed | 30 drawn, at most 2 waived | MUTANTS | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | COVERAGE | | `make coverage` |
-| `.ci/run` | within two hours on two cores | CITIME | | `.ci/run` |
+| mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived | | `make mutants` |
+| line and branch coverage of `rtl/` | 90% | not yet measured on this design | | `make coverage` |
+| `.ci/run` | within two hours on two cores | not yet measured on this design | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -110,7 +110,7 @@ costs its direction about one cipher latency of idle slots.
 
 - `make synth` was run on this design for the small build, which meets
   1739 ps at the slow corner with every path, port paths included (worst
-  slack +42 ps, no memory over 4,096 bits). LARGE_SYNTH
+  slack +42 ps, no memory over 4,096 bits). The large build's run had not finished when this was written.
 - `make pnr` has not been run on this design. Its default list now holds
   `sj_regs` and `sj_ctx`. An earlier layout of `sj_ctx` failed setup by
   625 ps on the context status path to the register file, which now leaves
