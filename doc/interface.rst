@@ -462,9 +462,9 @@ key of another slot or with another namespace entry. Intake checks a
 descriptor against the namespace entry as it reads it when the checks
 start, which is some cycles before the handshake (34 more for a unit size
 that is not a multiple of 16, and more while the first-tweak queue is
-full). A descriptor whose
-checks start while its namespace is disabled fails with code 1 (and holds no
-block), even when a commit completes before its handshake. A commit that
+full). A descriptor whose checks start while its namespace is disabled
+fails with code 1 (and holds no block), even when a commit completes before
+its handshake. A commit that
 completes after the checks start is caught at every unit by the epoch check
 (code 12), and the I/O keeps the unit size it was accepted with. A
 descriptor whose checks start after a commit completes uses the new entry.
