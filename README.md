@@ -98,9 +98,9 @@ sending its remaining bytes, or by a reset.
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 40 | 40 | `make test` (`top-*-zeroize_in_flight`) |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
-| mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | not yet measured on this design | | `make coverage` |
-| `.ci/run` | within two hours on two cores | not yet measured on this design | | `.ci/run` |
+| mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
+| line and branch coverage of `rtl/` | 90% | 607 of 611 lines (99.3%), 814 of 814 branches, with 10 waived points | | `make coverage` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 28.6 minutes on eight cores, 9,136 s of CPU time (user and system); not measured on two cores | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -128,6 +128,10 @@ costs its direction about one cipher latency of idle slots.
   descriptor may fail (code 1, no block held) or run, depending on when its
   checks started, and the scoreboard does not follow both byte counts, so
   that meeting is not covered at the top level.
+- `.ci/run` has not been timed on two cores. Its CPU time of 9,136 s
+  puts a two-core run at about 80 minutes if both cores stay busy, which is
+  inside the two-hour limit but not by a wide margin. Most of it is the
+  Verilator builds with coverage and the 34 mutant builds.
 - The port checker's no-plaintext assertion checks every beat of a chunk
   after its first beat with the error flag, but no longer the first such
   beat, because a tail shifts pieces against the beats.
