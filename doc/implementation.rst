@@ -132,10 +132,11 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-The table gives the last run, with slacks in picoseconds at the slow
-corner. "From flop" is the worst path that starts at a flop or a macro, and
-"worst" also counts paths from input ports. ``g_dir[0]`` is the encrypt
-direction and ``g_dir[1]`` the decrypt direction.
+The table gives the last run of both builds, with slacks in picoseconds at
+the slow corner. "From flop" is the worst path that starts at a flop or a
+macro, and "worst" also counts paths from input ports. ``g_dir[0]`` is the
+encrypt direction and ``g_dir[1]`` the decrypt direction. The stealing unit
+is not kept as a module of its own, so its cells count in ``sj_top``.
 
 .. list-table::
    :header-rows: 1
@@ -147,262 +148,239 @@ direction and ``g_dir[1]`` the decrypt direction.
      - Cells, small
      - From flop, small (ps)
      - Worst, small (ps)
-   * - ``g_dir[0].u_egress``
-     - 4,825
-     - 851
-     - 585
-     - 3,406
-     - 961
-     - 562
-   * - ``g_dir[0].u_egress.u_buf``
-     - 47,263
-     - 823
-     - 823
-     - 3,313
-     - 1057
-     - 1057
-   * - ``g_dir[0].u_egress.u_pack``
-     - 7,463
-     - 818
-     - 818
-     - 2,910
-     - 1138
-     - 1138
-   * - ``g_dir[0].u_ingress``
-     - 18,924
-     - 687
-     - 297
-     - 11,108
-     - 722
-     - 289
-   * - ``g_dir[0].u_seq``
-     - 36,459
-     - 730
-     - 730
-     - 20,799
-     - 805
-     - 805
-   * - ``g_dir[0].u_seq.g_lane[0].g_enc.u_lane``
-     - 129,153
-     - 138
-     - 138
-     - 129,153
-     - 144
-     - 144
-   * - ``g_dir[0].u_seq.g_lane[1].g_enc.u_lane``
-     - 129,273
-     - 121
-     - 121
-     - n/a
-     - n/a
-     - n/a
-   * - ``g_dir[1].u_egress``
-     - 4,825
-     - 851
-     - 585
-     - 3,392
-     - 961
-     - 562
-   * - ``g_dir[1].u_egress.u_buf``
-     - 47,049
-     - 784
-     - 784
-     - 3,313
-     - 1057
-     - 1057
+   * - ``u_keymgr.u_unwrap``
+     - 18,300
+     - 638
+     - 348
+     - 18,315
+     - 652
+     - 347
    * - ``g_dir[1].u_egress.u_pack``
-     - 7,463
-     - 823
-     - 823
-     - 2,910
-     - 1138
-     - 1138
-   * - ``g_dir[1].u_ingress``
-     - 18,046
-     - 629
-     - 311
-     - 10,678
-     - 682
-     - 208
-   * - ``g_dir[1].u_seq``
-     - 36,453
-     - 737
-     - 737
-     - 20,969
-     - 778
-     - 778
-   * - ``g_dir[1].u_seq.g_lane[0].g_dec.u_lane``
-     - 132,139
-     - 94
-     - 94
-     - 132,139
-     - 166
-     - 166
-   * - ``g_dir[1].u_seq.g_lane[1].g_dec.u_lane``
-     - 129,708
-     - 119
-     - 119
-     - n/a
-     - n/a
-     - n/a
-   * - ``u_ctx``
-     - 24,192
-     - 157
-     - -179
-     - 19,951
-     - 143
-     - -173
-   * - ``u_ctx.u_intake``
-     - 7,659
-     - 260
-     - -110
-     - 4,489
-     - 228
-     - -87
-   * - ``u_keymgr``
-     - 40,290
-     - 472
-     - -280
-     - 5,999
-     - 623
-     - -220
+     - 7,861
+     - 829
+     - 829
+     - 3,029
+     - 1106
+     - 1106
+   * - ``g_dir[0].u_egress.u_pack``
+     - 7,861
+     - 829
+     - 829
+     - 3,029
+     - 1106
+     - 1106
+   * - ``g_dir[0].u_egress.u_buf``
+     - 10,863
+     - 671
+     - 671
+     - 3,318
+     - 1071
+     - 1071
+   * - ``g_dir[1].u_egress.u_buf``
+     - 10,863
+     - 669
+     - 669
+     - 3,318
+     - 1011
+     - 1011
    * - ``u_keymgr.u_port_dec``
      - 10,381
-     - 351
-     - -216
+     - 108
+     - 108
      - 1,564
-     - 492
-     - -348
-   * - ``u_keymgr.u_port_enc``
-     - 10,381
-     - 351
-     - -216
-     - 1,564
-     - 492
-     - -348
+     - 536
+     - 536
+   * - ``g_dir[0].u_seq.g_lane[1].g_enc.u_lane``
+     - 129,928
+     - 98
+     - 98
+     - n/a
+     - n/a
+     - n/a
+   * - ``g_dir[0].u_seq.g_lane[0].g_enc.u_lane``
+     - 130,563
+     - 86
+     - 86
+     - 129,949
+     - 109
+     - 109
+   * - ``u_tweak_gen.g_tweak_lane.u_tweak_lane``
+     - 127,401
+     - 658
+     - 658
+     - n/a
+     - n/a
+     - n/a
+   * - ``g_dir[1].u_seq.g_lane[1].g_dec.u_lane``
+     - 130,224
+     - 112
+     - 112
+     - n/a
+     - n/a
+     - n/a
+   * - ``g_dir[1].u_seq.g_lane[0].g_dec.u_lane``
+     - 133,189
+     - 111
+     - 111
+     - 131,111
+     - 42
+     - 42
    * - ``u_keymgr.u_port_twk``
      - 10,381
-     - 351
-     - -216
+     - 402
+     - 402
      - 1,564
-     - 492
-     - -348
-   * - ``u_keymgr.u_unwrap``
-     - 17,297
-     - 429
-     - -323
-     - 18,170
-     - 545
-     - -298
+     - 764
+     - 764
    * - ``u_regs``
-     - 31,857
-     - 577
-     - 300
-     - 12,362
-     - 774
-     - 350
-   * - ``u_scope``
-     - 76,670
-     - 516
-     - 156
-     - 25,894
-     - 558
-     - 242
+     - 30,060
+     - 623
+     - 545
+     - 12,055
+     - 689
+     - 526
+   * - ``u_keymgr``
+     - 38,964
+     - 772
+     - 649
+     - 6,166
+     - 866
+     - 698
    * - ``u_tweak_gen``
-     - 42,187
-     - 493
-     - 247
-     - 41,921
-     - 495
-     - 244
-   * - ``u_tweak_gen.g_tweak_lane.u_tweak_lane``
-     - 127,957
-     - 645
-     - 645
-     - n/a
-     - n/a
-     - n/a
+     - 50,636
+     - 492
+     - 492
+     - 50,250
+     - 441
+     - 441
+   * - ``u_scope``
+     - 76,950
+     - 538
+     - 538
+     - 25,709
+     - 547
+     - 547
+   * - ``u_ctx``
+     - 25,262
+     - 175
+     - 175
+     - 21,064
+     - 80
+     - 80
+   * - ``g_dir[1].u_egress``
+     - 4,836
+     - 826
+     - 585
+     - 3,392
+     - 894
+     - 562
+   * - ``u_keymgr.u_port_enc``
+     - 10,381
+     - 149
+     - 149
+     - 1,564
+     - 547
+     - 547
+   * - ``g_dir[1].u_seq``
+     - 40,921
+     - 660
+     - 660
+     - 24,513
+     - 758
+     - 758
+   * - ``g_dir[1].u_ingress``
+     - 18,785
+     - 606
+     - 291
+     - 10,867
+     - 669
+     - 243
+   * - ``g_dir[0].u_egress``
+     - 4,825
+     - 826
+     - 585
+     - 3,406
+     - 894
+     - 562
+   * - ``u_ctx.u_intake``
+     - 9,126
+     - 334
+     - 334
+     - 5,722
+     - 204
+     - 204
+   * - ``g_dir[0].u_seq``
+     - 39,218
+     - 717
+     - 717
+     - 24,087
+     - 790
+     - 790
+   * - ``g_dir[0].u_ingress``
+     - 18,397
+     - 601
+     - 310
+     - 11,233
+     - 683
+     - 235
    * - ``sj_top``
+     - 12,706
+     - 361
+     - 361
+     - 8,957
+     - 420
+     - 420
+   * - ``total``
+     - 1,108,882
      - n/a
-     - -284
-     - -555
      - n/a
-     - -303
-     - -512
-   * - total
-     - 1,148,296
-     - 
-     - 
-     - 477,569
-     - 
-     - 
+     - 504,182
+     - n/a
+     - n/a
 
-The table above was measured before the change to the tweak line described
-below. Both builds failed ``make synth`` with that RTL, for two reasons.
+Both builds meet 1739 ps with every path, port paths included, and leave no
+memory over 4,096 bits. The large build's worst slack is +86 ps (the
+encrypt lane, 34 levels from the key read port into round 1), the small
+build's +42 ps (the decrypt lane, 35 levels), and the total negative slack
+is 0 in both. The large build is 1,108,882 cells and 169,802 um2 with 94
+macros, the small build 504,182 cells and 79,141 um2 with 48 macros. These
+figures come from ``syn/synth.tcl`` and ``syn/sta.tcl``, the scripts of
+``make synth``, run for the two builds side by side.
 
-* ``sj_tweak_gen`` kept its lane-side result delay line in an unpacked
-  array, which Yosys inferred as a memory of 2 words by 2064 bits (4128
-  bits), and the flow refused it. The line is now a packed shift register
-  with one enabled stage per lane stage, which stays in flops. A Yosys run
-  of ``sj_tweak_gen`` on its own (small build parameters, up to
-  ``synth -run :fine``) leaves no memory over 4096 bits. The whole of
-  ``make synth`` has not been rerun on the new line yet.
-* Setup fails on paths from the APB and descriptor ports, as listed below.
-  Every flop-to-flop path meets timing, the tightest being the AES lanes
-  (94 ps in the large build's decrypt lane, 30 logic levels, from the
-  sequencer into round 1).
+The paths that failed in the run before, and their fixes in the RTL:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack, large (ps)
-     - Slack, small (ps)
-     - Levels
-     - Cause
+     - Before (ps, large / small)
+     - Fix
    * - ``paddr`` to ``prdata`` (``sj_regs``)
-     - -555
-     - -492
-     - 13 to 14
-     - the read data is decoded from the address in the access cycle,
-       with no time left at the port budgets
+     - -555 / -492
+     - the address and controls are registered in the setup phase, and
+       ``prdata``, ``pready`` and ``pslverr`` leave from flops after one
+       wait state
    * - flop to ``prdata``
-     - -284
-     - -303
+     - -284 / -303
+     - the read multiplexer now ends in a flop
+   * - APB writes to the key RAM write enables and the unwrap engine
+     - -216 to -323 / -298 to -348
+     - commands and key bytes leave ``sj_regs`` from flops
+   * - ``desc_valid`` to the intake flops, and to ``desc_ready``
+     - -110 to -484 / -87 to -512
+     - the descriptor is registered first and ``desc_ready`` is a flop
+   * - ``sj_tweak_gen`` result line, refused as a 4,128-bit memory
      - n/a
-     - the register read multiplexer takes more than half the cycle
-   * - ``paddr``, ``penable`` to the key RAM write enables and the unwrap
-       engine (``sj_keymgr``)
-     - -216 to -323
-     - -298 to -348
-     - 17 to 27
-     - APB writes reach the key manager through ``sj_regs`` without a
-       register between them
-   * - ``desc_valid`` to the intake and context flops (``sj_ctx``)
-     - -110 to -179
-     - -87 to -173
-     - 23 to 24
-     - the descriptor checks run in the cycle the descriptor arrives
-   * - ``desc_valid`` to ``desc_ready`` (``sj_ctx``)
-     - -484
-     - -512
-     - 14
-     - a combinational path from an input port to an output port
+     - a packed shift register with one enabled stage per lane stage
 
-The large build's egress buffer could not be reproduced at the size in the
-table. ``sj_egress`` synthesized on its own with the same script and the
-large build's parameters gives 10,811 cells and 6 macros for ``u_buf``. Of
-these, 1,080 are the flops of the window (8 entries of 135 bits) and most
-of the rest its write steering and read multiplexers. No array is left
-outside the RAM wrapper. The whole-design figure will be taken again with
-the next full run.
+The large build's egress buffer is 10,863 cells and 6 macros a direction
+in this run, against 47,263 cells in the run before. Of these, 1,080 are the
+flops of its 8-entry window and most of the rest its write steering and read
+multiplexers. No array is left outside the RAM wrapper.
 
-The large build is 1,148,296 cells and 169,631 um2 with 70 macros, of
-which the five AES lanes are 648,230 cells. The small build is 477,569
-cells and 74,414 um2 with 42 macros. Pre-placement figures have no wires
-and no buffering, so layout can move them by about 100 ps either way. Round 1
-of the encrypt lane, for example, is at -77 ps after synthesis and at +10 ps
-after layout.
+Pre-placement figures have no wires and no buffering, so layout can move
+them by about 100 ps either way. Round 1 of the encrypt lane, for example,
+was at -77 ps after synthesis and at +10 ps after layout.
 
 Layout
 ------
@@ -510,6 +488,11 @@ under our budgets, so the status outputs to the register file must come
 from flops before this unit can pass. The run took about 75 minutes from
 synthesis to detailed placement with two cores on a loaded machine, 45 of
 them in global placement.
+
+Both units have been changed in the RTL since these runs (the registered
+APB access in ``sj_regs``, the registered descriptor intake and context
+status in ``sj_ctx``) and have not been laid out again, so ``make pnr`` is
+not shown to pass for its default unit list.
 
 Gate-level reset check
 ----------------------

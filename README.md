@@ -97,6 +97,7 @@ sending its remaining bytes, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 40 | 40 | `make test` (`top-*-zeroize_in_flight`) |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +42 ps, 504,182 cells | +86 ps, 1,108,882 cells | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 607 of 611 lines (99.3%), 814 of 814 branches, with 10 waived points | | `make coverage` |
@@ -108,9 +109,6 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- `make synth` was run on this design for the small build, which meets
-  1739 ps at the slow corner with every path, port paths included (worst
-  slack +42 ps, no memory over 4,096 bits). The large build's run had not finished when this was written.
 - `make pnr` has not been run on this design. Its default list now holds
   `sj_regs` and `sj_ctx`. An earlier layout of `sj_ctx` failed setup by
   625 ps on the context status path to the register file, which now leaves
