@@ -54,6 +54,18 @@ void get_bytes(const Wide& port, uint8_t* bytes, size_t n) {
 
 const char* dir_name(int dir) { return dir == kEnc ? "enc" : "dec"; }
 
+sj::Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
+                         uint32_t block) {
+  sj::Descriptor d;
+  d.ctx = ctx;
+  d.dir = dir;
+  d.ns = ns;
+  d.unit = unit;
+  d.bytes = bytes;
+  d.block = block;
+  return d;
+}
+
 std::string hex(const uint8_t* data, size_t n) {
   std::string text;
   char byte[4];
@@ -1018,6 +1030,31 @@ uint32_t Env::random_chunk_size(uint32_t left) {
     size = static_cast<uint32_t>(rand_range(1025, sj::kMaxChunkBytes));
   }
   return std::min(size, left);
+}
+
+void Env::read_back(const std::vector<IoSpec>& writes, size_t max_active) {
+  std::vector<IoSpec> reads;
+  for (const IoSpec& w : writes) {
+    IoSpec r = w;
+    r.dir = kDec;
+    r.payload = captured(kEnc, w.ctx);
+    check(r.payload.size() == w.bytes, "captured ciphertext length");
+    r.chunks.clear();
+    for (uint32_t left = r.bytes; left > 0;) {
+      uint32_t size = random_chunk_size(left);
+      r.chunks.push_back(size);
+      left -= size;
+    }
+    reads.push_back(r);
+  }
+  post_interleaved(reads, max_active);
+  drain();
+  for (const IoSpec& w : writes) {
+    check(captured(kDec, w.ctx) == w.payload,
+          "decryption of context " + std::to_string(w.ctx) + " (N " + std::to_string(w.unit) +
+              ", block " + std::to_string(w.block) + ", " + std::to_string(w.bytes) +
+              " bytes) returns the plaintext");
+  }
 }
 
 IoSpec Env::make_io(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,

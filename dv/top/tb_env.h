@@ -29,6 +29,9 @@ constexpr int kLanes = kBeatBytes / 16;
 
 const char* dir_name(int dir);
 
+sj::Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
+                         uint32_t block = 0);
+
 struct BeatTx {
   Bytes data;
   bool last = false;
@@ -204,6 +207,8 @@ class Env {
                  const std::function<uint32_t(uint32_t)>& sizer);
   int64_t post_io(const IoSpec& io, bool no_gap = false);
   void post_interleaved(std::vector<IoSpec> ios, size_t max_active, bool round_robin = false);
+  // Decrypts the captured ciphertext of each write in new chunks and checks the plaintext
+  void read_back(const std::vector<IoSpec>& writes, size_t max_active);
   uint32_t random_chunk_size(uint32_t left);
 
   // Agent settings

@@ -11,18 +11,6 @@ using sj::Descriptor;
 
 uint32_t fixed(uint32_t size, uint32_t left) { return std::min(size, left); }
 
-Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
-                     uint32_t block = 0) {
-  Descriptor d;
-  d.ctx = ctx;
-  d.dir = dir;
-  d.ns = ns;
-  d.unit = unit;
-  d.bytes = bytes;
-  d.block = block;
-  return d;
-}
-
 void wait_accepted(Env& env, int64_t id) {
   env.wait_until([&] { return env.desc_accept_cycle(id) != UINT64_MAX; }, 5000,
                  "the descriptor handshake");

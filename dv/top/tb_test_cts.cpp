@@ -16,18 +16,6 @@ std::string format(const char* fmt, uint64_t a, uint64_t b = 0, uint64_t c = 0, 
   return text;
 }
 
-Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
-                     uint32_t block = 0) {
-  Descriptor d;
-  d.ctx = ctx;
-  d.dir = dir;
-  d.ns = ns;
-  d.unit = unit;
-  d.bytes = bytes;
-  d.block = block;
-  return d;
-}
-
 // Chunk sizes that cut the I/O at the given offsets and keep every chunk within 4096 bytes
 std::vector<uint32_t> cut(uint32_t bytes, std::vector<uint64_t> points) {
   points.push_back(bytes);
@@ -306,28 +294,7 @@ void cts_roundtrip(Env& env) {
   env.post_interleaved(writes, 8);
   env.drain();
 
-  std::vector<IoSpec> reads;
-  for (const IoSpec& w : writes) {
-    IoSpec r = w;
-    r.dir = kDec;
-    r.payload = env.captured(kEnc, w.ctx);
-    env.check(r.payload.size() == w.bytes, "captured ciphertext length");
-    r.chunks.clear();
-    for (uint32_t left = r.bytes; left > 0;) {
-      uint32_t size = env.random_chunk_size(left);
-      r.chunks.push_back(size);
-      left -= size;
-    }
-    reads.push_back(r);
-  }
-  env.post_interleaved(reads, 8);
-  env.drain();
-  for (const IoSpec& w : writes) {
-    env.check(env.captured(kDec, w.ctx) == w.payload,
-              format("decryption of context %" PRIu64 " (N %" PRIu64 ", block %" PRIu64
-                     ", %" PRIu64 " bytes) returns the plaintext",
-                     w.ctx, w.unit, w.block, w.bytes));
-  }
+  env.read_back(writes, 8);
   expect_clean(env, writes);
   env.check_status_regs();
 }

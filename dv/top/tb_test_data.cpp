@@ -81,26 +81,7 @@ void roundtrip(Env& env) {
   env.post_interleaved(writes, 8);
   env.drain();
 
-  std::vector<IoSpec> reads;
-  for (const IoSpec& w : writes) {
-    IoSpec r = w;
-    r.dir = kDec;
-    r.payload = env.captured(kEnc, w.ctx);
-    env.check(r.payload.size() == w.bytes, "captured ciphertext length");
-    r.chunks.clear();
-    for (uint32_t left = r.bytes; left > 0;) {
-      uint32_t size = env.random_chunk_size(left);
-      r.chunks.push_back(size);
-      left -= size;
-    }
-    reads.push_back(r);
-  }
-  env.post_interleaved(reads, 8);
-  env.drain();
-  for (const IoSpec& w : writes) {
-    env.check(env.captured(kDec, w.ctx) == w.payload,
-              "decryption of context " + std::to_string(w.ctx) + " returns the plaintext");
-  }
+  env.read_back(writes, 8);
   env.check_status_regs();
 }
 
