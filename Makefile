@@ -33,14 +33,17 @@ lint:
 	  slang -q -f rtl/sj_$$b.f --top sj_top || exit 1; \
 	done
 
-# Read the design in Yosys and fail on latches, loops, undriven or multiply driven nets
+# Read the design in Yosys and fail on latches, loops, undriven or multiply driven nets,
+# and on any path from an input to an output that does not pass a flop
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for b in $(BUILDS); do \
 	  echo "elab $$b"; \
 	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/sj_$$b.f --top sj_top; \
 	    hierarchy -check -top sj_top; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_*; check -assert" || exit 1; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_*; check -assert; \
+	    memory_unpack; write_json $(BUILD)/elab/$$b.json" || exit 1; \
+	  python3 syn/port_paths.py $(BUILD)/elab/$$b.json --top sj_top --exclude clk rst_n || exit 1; \
 	done
 
 # Unit testbenches: dv/unit/<name>/files.f names sources and the top, *.cpp the harness
