@@ -37,7 +37,10 @@ Every run uses the same SDC. A path that crosses a unit boundary is given
 half the cycle on each side, so two units that meet at a port cannot both
 use more than their half. This makes the unit results add up at the top
 level. It also means that a combinational path from an input port straight
-to an output port has no time at all, and must not exist.
+to an output port has no time at all, and must not exist. ``make elab``
+fails on such a path at the ports of ``sj_top`` in both builds, counting
+every input except ``clk`` and ``rst_n`` and cutting only at flops and
+clocked memory reads.
 
 .. list-table::
    :header-rows: 1
