@@ -17,6 +17,8 @@ FLOP_ASYNC_PINS = {"ARST", "SET", "CLR", "ALOAD", "AD"}
 GATE_FLOP = re.compile(r"^\$_(DFF|DFFE|ALDFF|ALDFFE|DFFSR|DFFSRE|SDFF|SDFFE|SDFFCE)_")
 GATE_ASYNC_PINS = {"R", "S", "L", "AD"}
 
+BITWISE = {"$and", "$or", "$xor", "$xnor", "$not", "$pos", "$buf", "$mux", "$bwmux"}
+
 MEM_READ = {"$memrd", "$memrd_v2"}
 MEM_WRITE = {"$memwr", "$memwr_v2"}
 MEM_INIT = {"$meminit", "$meminit_v2"}
@@ -108,6 +110,19 @@ def build_graph(module):
         if kind in ("$mem", "$mem_v2"):
             problems.append(f"cell {name} is a packed memory, run memory_unpack before write_json")
             continue
+
+        # A bitwise cell joins only bits of the same index, apart from the select of a $mux
+        if kind in BITWISE:
+            per_bit = [pins[pin] for pin in ("A", "B") if pin in pins]
+            common = []
+            if kind == "$mux":
+                common = pins["S"]
+            elif kind == "$bwmux":
+                per_bit.append(pins["S"])
+            if all(len(bits) == len(pins["Y"]) for bits in per_bit):
+                for index, driven in enumerate(pins["Y"]):
+                    graph.add([bits[index] for bits in per_bit] + common, [driven])
+                continue
 
         # Any other cell counts as combinational from every input bit to every
         # output bit, which can only add paths.
