@@ -15,10 +15,10 @@
 #include <map>
 #include <random>
 #include <string>
-#include <type_traits>
 #include <vector>
 
 #include "Vtb_seq.h"
+#include "sj_port_bits.h"
 
 namespace seq_tb {
 
@@ -38,45 +38,10 @@ using Block = std::array<uint8_t, 16>;
 using Key = std::array<uint8_t, 32>;
 
 // ---------------------------------------------------------------------------
-// Port access by bit position, for Verilator's integer and wide types
+// Port access by bit position
 
-inline uint64_t low_mask(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
-
-template <typename T>
-uint64_t get_bits(const T& sig, int lsb, int width) {
-  if constexpr (std::is_integral_v<T>) {
-    return (static_cast<uint64_t>(sig) >> lsb) & low_mask(width);
-  } else {
-    uint64_t value = 0;
-    for (int done = 0; done < width;) {
-      int bit = lsb + done;
-      int offset = bit % 32;
-      int take = std::min(32 - offset, width - done);
-      uint64_t part = (static_cast<uint64_t>(sig[bit / 32]) >> offset) & low_mask(take);
-      value |= part << done;
-      done += take;
-    }
-    return value;
-  }
-}
-
-template <typename T>
-void set_bits(T& sig, int lsb, int width, uint64_t value) {
-  if constexpr (std::is_integral_v<T>) {
-    uint64_t field = low_mask(width) << lsb;
-    sig = static_cast<T>((static_cast<uint64_t>(sig) & ~field) | ((value << lsb) & field));
-  } else {
-    for (int done = 0; done < width;) {
-      int bit = lsb + done;
-      int offset = bit % 32;
-      int take = std::min(32 - offset, width - done);
-      uint32_t field = static_cast<uint32_t>(low_mask(take) << offset);
-      uint32_t part = static_cast<uint32_t>(((value >> done) & low_mask(take)) << offset);
-      sig[bit / 32] = (sig[bit / 32] & ~field) | part;
-      done += take;
-    }
-  }
-}
+using sj_port::get_bits;
+using sj_port::set_bits;
 
 template <typename T>
 void set_bytes(T& sig, int lsb, const uint8_t* bytes, int count) {
