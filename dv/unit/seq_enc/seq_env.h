@@ -83,21 +83,9 @@ class Cipher {
   // XTS over a whole data unit of n blocks, data key k1 and tweak key k2
   static std::vector<Block> xts(const Key& k1, const Key& k2, bool key256, uint64_t unit,
                                 const std::vector<Block>& in, bool decrypt) {
-    int half = key256 ? 32 : 16;
-    uint8_t key[64];
-    std::memcpy(key, k1.data(), half);
-    std::memcpy(key + half, k2.data(), half);
-    uint8_t iv[16] = {};
-    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
     std::vector<Block> out(in.size());
-    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
-    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
-                      decrypt ? 0 : 1);
-    int length = 0;
-    int ok = EVP_CipherUpdate(context, out[0].data(), &length, in[0].data(),
-                              static_cast<int>(16 * in.size()));
-    EVP_CIPHER_CTX_free(context);
-    if (!ok || length != static_cast<int>(16 * in.size())) {
+    if (!xts_pass(k1, k2, key256, unit, in[0].data(), out[0].data(),
+                  static_cast<int>(16 * in.size()), decrypt)) {
       std::printf("FAIL seq: OpenSSL XTS refused a unit\n");
       std::exit(1);
     }
@@ -107,20 +95,9 @@ class Cipher {
   // XTS over a unit of any byte count, with ciphertext stealing for a tail
   static std::vector<uint8_t> xts_bytes(const Key& k1, const Key& k2, bool key256, uint64_t unit,
                                         const std::vector<uint8_t>& in, bool decrypt) {
-    int half = key256 ? 32 : 16;
-    uint8_t key[64];
-    std::memcpy(key, k1.data(), half);
-    std::memcpy(key + half, k2.data(), half);
-    uint8_t iv[16] = {};
-    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
     std::vector<uint8_t> out(in.size());
-    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
-    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
-                      decrypt ? 0 : 1);
-    int length = 0;
-    int ok = EVP_CipherUpdate(context, out.data(), &length, in.data(), static_cast<int>(in.size()));
-    EVP_CIPHER_CTX_free(context);
-    if (!ok || length != static_cast<int>(in.size())) {
+    if (!xts_pass(k1, k2, key256, unit, in.data(), out.data(), static_cast<int>(in.size()),
+                  decrypt)) {
       std::printf("FAIL seq: OpenSSL XTS refused a unit with a tail\n");
       std::exit(1);
     }
@@ -174,6 +151,23 @@ class Cipher {
   }
 
  private:
+  static bool xts_pass(const Key& k1, const Key& k2, bool key256, uint64_t unit, const uint8_t* in,
+                       uint8_t* out, int count, bool decrypt) {
+    int half = key256 ? 32 : 16;
+    uint8_t key[64];
+    std::memcpy(key, k1.data(), half);
+    std::memcpy(key + half, k2.data(), half);
+    uint8_t iv[16] = {};
+    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
+    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
+                      decrypt ? 0 : 1);
+    int length = 0;
+    int ok = EVP_CipherUpdate(context, out, &length, in, count);
+    EVP_CIPHER_CTX_free(context);
+    return ok && length == count;
+  }
+
   static uint8_t multiply(uint8_t a, uint8_t b) {
     uint8_t product = 0;
     while (b) {
