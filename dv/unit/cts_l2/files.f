@@ -1,11 +1,3 @@
+-f dv/unit/cts/files.f
 -GLanes=2
 -GNumCtx=256
-rtl/sj_pkg.sv
-rtl/common/sj_ram_1r1w.sv
-rtl/common/sj_rec_wbuf.sv
-rtl/cts/sj_cts.sv
-rtl/chk/sj_cts_chk.sv
-rtl/chk/sj_rec_wbuf_chk.sv
-rtl/chk/sj_rec_wbuf_flow_chk.sv
-dv/unit/cts/tb_cts.sv
---top-module tb_cts

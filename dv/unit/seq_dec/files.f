@@ -1,20 +1,2 @@
+-f dv/unit/seq_enc/files.f
 -GDecrypt=1
-rtl/sj_pkg.sv
-rtl/common/sj_ram_1r1w.sv
-rtl/common/sj_rec_wbuf.sv
-rtl/aes/sj_aes_pkg.sv
-rtl/aes/sj_aes_sbox.sv
-rtl/aes/sj_aes_inv_sbox.sv
-rtl/aes/sj_lane_ctl.sv
-rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_enc_lane.sv
-rtl/aes/sj_aes_dec_lane.sv
-rtl/seq/sj_xts_seq.sv
-rtl/chk/sj_xts_seq_chk.sv
-rtl/chk/sj_rec_wbuf_chk.sv
-rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_enc_lane_chk.sv
-rtl/chk/sj_aes_dec_lane_chk.sv
-dv/unit/seq_enc/tb_seq.sv
---top-module tb_seq
