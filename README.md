@@ -140,8 +140,9 @@ costs its direction about one cipher latency of idle slots.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 436 cycles behind
   three other long jumps).
-- Repeated code left alone: the AES encrypt and decrypt unit tests share a
-  harness body, and the GF(2^4) helpers appear in both S-box files.
+- Repeated code left alone: the AES encrypt and decrypt unit testbench tops
+  differ only in the lane and S-box they instantiate, and the GF(2^4)
+  helpers appear in both S-box files.
 
 ## Documents
 
