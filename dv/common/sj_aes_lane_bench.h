@@ -11,8 +11,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <memory>
 #include <random>
 #include <string>
+
+#include "sj_aes_ref.h"
 
 namespace sj_aes_lane {
 
@@ -87,34 +90,16 @@ inline Block openssl_ecb(const char* unit, bool encrypt, const Key& key, bool ke
   return output;
 }
 
-// FIPS 197, section 5.1.1: inverse in GF(2^8), then the affine transform
-inline uint8_t gf_multiply(uint8_t a, uint8_t b) {
-  uint8_t product = 0;
-  while (b) {
-    if (b & 1) product ^= a;
-    a = static_cast<uint8_t>((a << 1) ^ ((a & 0x80) ? 0x1b : 0));
-    b >>= 1;
-  }
-  return product;
-}
+using sj_aes_ref::gf_multiply;
+using sj_aes_ref::reference_sbox;
 
-inline std::array<uint8_t, 256> reference_sbox() {
-  std::array<uint8_t, 256> table{};
-  for (int x = 0; x < 256; x++) {
-    uint8_t inverse = 0;
-    for (int y = 1; y < 256 && x != 0; y++) {
-      if (gf_multiply(static_cast<uint8_t>(x), static_cast<uint8_t>(y)) == 1) inverse = y;
-    }
-    uint8_t result = 0;
-    for (int i = 0; i < 8; i++) {
-      int bit = (inverse >> i) ^ (inverse >> ((i + 4) % 8)) ^ (inverse >> ((i + 5) % 8)) ^
-                (inverse >> ((i + 6) % 8)) ^ (inverse >> ((i + 7) % 8)) ^ (0x63 >> i);
-      result |= static_cast<uint8_t>((bit & 1) << i);
-    }
-    table[x] = result;
-  }
-  return table;
-}
+// FIPS 197, Appendix C.1 (AES-128) and C.3 (AES-256), which share a key
+struct FipsExample {
+  Block plain = from_hex<16>("00112233445566778899aabbccddeeff");
+  Key key = from_hex<32>("000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f");
+  Block c1 = from_hex<16>("69c4e0d86a7b0430d8cdb78070b4c55a");
+  Block c3 = from_hex<16>("8ea2b7ca516745bfeafc49904b496089");
+};
 
 // +seed=<n> picks another random stream
 inline uint64_t seed_from_args(VerilatedContext* context) {
@@ -124,12 +109,19 @@ inline uint64_t seed_from_args(VerilatedContext* context) {
   return seed;
 }
 
+inline VerilatedContext* new_context(int argc, char** argv) {
+  VerilatedContext* context = new VerilatedContext;
+  context->commandArgs(argc, argv);
+  return context;
+}
+
 // Direction supplies kName, lane_key (the in_key word the lane takes for a
 // cipher key) and expected (the reference output for one block).
 template <typename Dut, typename Direction>
 class LaneBench {
  public:
-  LaneBench(VerilatedContext* context, uint64_t seed) : dut_(context), rng_(seed) {
+  LaneBench(int argc, char** argv)
+      : context_(new_context(argc, argv)), dut_(context_.get()), rng_(seed_from_args(context_.get())) {
     dut_.clk = 0;
     dut_.rst_n = 1;
     drive_idle();
@@ -328,6 +320,7 @@ class LaneBench {
     outputs_++;
   }
 
+  std::unique_ptr<VerilatedContext> context_;
   Dut dut_;
   std::mt19937_64 rng_;
   std::deque<Expected> pending_;

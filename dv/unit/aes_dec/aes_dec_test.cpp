@@ -2,7 +2,6 @@
 #include <array>
 #include <cstdint>
 #include <cstring>
-#include <memory>
 #include <random>
 #include <vector>
 
@@ -75,9 +74,7 @@ using Bench = LaneBench<Vsj_aes_dec_tb, Inverse>;
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  Bench bench(context.get(), seed_from_args(context.get()));
+  Bench bench(argc, argv);
 
   // Inverse S-box, every input
   std::array<uint8_t, 256> table = reference_sbox();
@@ -101,19 +98,16 @@ int main(int argc, char** argv) {
 
   bench.reset(5);
 
-  // FIPS 197, Appendix C.1 (AES-128) and C.3 (AES-256), run backward
-  const Block fips_plain = from_hex<16>("00112233445566778899aabbccddeeff");
-  const Key fips_key = from_hex<32>("000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f");
-  const Block fips_c1 = from_hex<16>("69c4e0d86a7b0430d8cdb78070b4c55a");
-  const Block fips_c3 = from_hex<16>("8ea2b7ca516745bfeafc49904b496089");
+  // FIPS 197, Appendix C.1 and C.3, run backward
+  const FipsExample fips;
   const Block fips_c1_last_key = from_hex<16>("13111d7fe3944a17f307a78b4d2b30c5");
-  bench.expect(Inverse::expected(fips_key, false, fips_c1) == fips_plain, "OpenSSL disagrees with C.1");
-  bench.expect(Inverse::expected(fips_key, true, fips_c3) == fips_plain, "OpenSSL disagrees with C.3");
-  Key c1_material = reverse_material(fips_key, false, bench.rng());
+  bench.expect(Inverse::expected(fips.key, false, fips.c1) == fips.plain, "OpenSSL disagrees with C.1");
+  bench.expect(Inverse::expected(fips.key, true, fips.c3) == fips.plain, "OpenSSL disagrees with C.3");
+  Key c1_material = reverse_material(fips.key, false, bench.rng());
   bench.expect(std::memcmp(c1_material.data(), fips_c1_last_key.data(), 16) == 0,
                "C.1 round 10 key from the expansion");
-  bench.step(&fips_c1, &fips_key, false, 0xc1);
-  bench.step(&fips_c3, &fips_key, true, 0xc3);
+  bench.step(&fips.c1, &fips.key, false, 0xc1);
+  bench.step(&fips.c3, &fips.key, true, 0xc3);
   bench.drain();
   bench.expect(bench.outputs() == 2, "FIPS 197 vectors did not both leave");
 
