@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "Vtb_seq.h"
+#include "sj_aes_ref.h"
 #include "sj_port_bits.h"
 
 namespace seq_tb {
@@ -64,9 +65,7 @@ void get_bytes(const T& sig, int lsb, uint8_t* bytes, int count) {
 
 class Cipher {
  public:
-  Cipher() {
-    for (int x = 0; x < 256; x++) sbox_[x] = affine(inverse(static_cast<uint8_t>(x)));
-  }
+  Cipher() : sbox_(sj_aes_ref::reference_sbox()) {}
 
   static Block ecb(const Key& key, bool key256, const Block& in) {
     EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
@@ -168,30 +167,6 @@ class Cipher {
     return ok && length == count;
   }
 
-  static uint8_t multiply(uint8_t a, uint8_t b) {
-    uint8_t product = 0;
-    while (b) {
-      if (b & 1) product ^= a;
-      a = static_cast<uint8_t>((a << 1) ^ ((a & 0x80) ? 0x1b : 0));
-      b >>= 1;
-    }
-    return product;
-  }
-  static uint8_t inverse(uint8_t x) {
-    if (x == 0) return 0;
-    for (int y = 1; y < 256; y++)
-      if (multiply(x, static_cast<uint8_t>(y)) == 1) return static_cast<uint8_t>(y);
-    return 0;
-  }
-  static uint8_t affine(uint8_t x) {
-    uint8_t out = 0x63;
-    for (int i = 0; i < 8; i++) {
-      int bit = ((x >> i) ^ (x >> ((i + 4) % 8)) ^ (x >> ((i + 5) % 8)) ^ (x >> ((i + 6) % 8)) ^
-                 (x >> ((i + 7) % 8))) & 1;
-      out ^= static_cast<uint8_t>(bit << i);
-    }
-    return out;
-  }
   std::array<uint8_t, 256> sbox_{};
 };
 
