@@ -15,10 +15,11 @@
 #include <map>
 #include <random>
 #include <string>
-#include <type_traits>
 #include <vector>
 
 #include "Vtb_seq.h"
+#include "sj_aes_ref.h"
+#include "sj_port_bits.h"
 
 namespace seq_tb {
 
@@ -38,45 +39,10 @@ using Block = std::array<uint8_t, 16>;
 using Key = std::array<uint8_t, 32>;
 
 // ---------------------------------------------------------------------------
-// Port access by bit position, for Verilator's integer and wide types
+// Port access by bit position
 
-inline uint64_t low_mask(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
-
-template <typename T>
-uint64_t get_bits(const T& sig, int lsb, int width) {
-  if constexpr (std::is_integral_v<T>) {
-    return (static_cast<uint64_t>(sig) >> lsb) & low_mask(width);
-  } else {
-    uint64_t value = 0;
-    for (int done = 0; done < width;) {
-      int bit = lsb + done;
-      int offset = bit % 32;
-      int take = std::min(32 - offset, width - done);
-      uint64_t part = (static_cast<uint64_t>(sig[bit / 32]) >> offset) & low_mask(take);
-      value |= part << done;
-      done += take;
-    }
-    return value;
-  }
-}
-
-template <typename T>
-void set_bits(T& sig, int lsb, int width, uint64_t value) {
-  if constexpr (std::is_integral_v<T>) {
-    uint64_t field = low_mask(width) << lsb;
-    sig = static_cast<T>((static_cast<uint64_t>(sig) & ~field) | ((value << lsb) & field));
-  } else {
-    for (int done = 0; done < width;) {
-      int bit = lsb + done;
-      int offset = bit % 32;
-      int take = std::min(32 - offset, width - done);
-      uint32_t field = static_cast<uint32_t>(low_mask(take) << offset);
-      uint32_t part = static_cast<uint32_t>(((value >> done) & low_mask(take)) << offset);
-      sig[bit / 32] = (sig[bit / 32] & ~field) | part;
-      done += take;
-    }
-  }
-}
+using sj_port::get_bits;
+using sj_port::set_bits;
 
 template <typename T>
 void set_bytes(T& sig, int lsb, const uint8_t* bytes, int count) {
@@ -99,9 +65,7 @@ void get_bytes(const T& sig, int lsb, uint8_t* bytes, int count) {
 
 class Cipher {
  public:
-  Cipher() {
-    for (int x = 0; x < 256; x++) sbox_[x] = affine(inverse(static_cast<uint8_t>(x)));
-  }
+  Cipher() : sbox_(sj_aes_ref::reference_sbox()) {}
 
   static Block ecb(const Key& key, bool key256, const Block& in) {
     EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
@@ -118,21 +82,9 @@ class Cipher {
   // XTS over a whole data unit of n blocks, data key k1 and tweak key k2
   static std::vector<Block> xts(const Key& k1, const Key& k2, bool key256, uint64_t unit,
                                 const std::vector<Block>& in, bool decrypt) {
-    int half = key256 ? 32 : 16;
-    uint8_t key[64];
-    std::memcpy(key, k1.data(), half);
-    std::memcpy(key + half, k2.data(), half);
-    uint8_t iv[16] = {};
-    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
     std::vector<Block> out(in.size());
-    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
-    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
-                      decrypt ? 0 : 1);
-    int length = 0;
-    int ok = EVP_CipherUpdate(context, out[0].data(), &length, in[0].data(),
-                              static_cast<int>(16 * in.size()));
-    EVP_CIPHER_CTX_free(context);
-    if (!ok || length != static_cast<int>(16 * in.size())) {
+    if (!xts_pass(k1, k2, key256, unit, in[0].data(), out[0].data(),
+                  static_cast<int>(16 * in.size()), decrypt)) {
       std::printf("FAIL seq: OpenSSL XTS refused a unit\n");
       std::exit(1);
     }
@@ -142,20 +94,9 @@ class Cipher {
   // XTS over a unit of any byte count, with ciphertext stealing for a tail
   static std::vector<uint8_t> xts_bytes(const Key& k1, const Key& k2, bool key256, uint64_t unit,
                                         const std::vector<uint8_t>& in, bool decrypt) {
-    int half = key256 ? 32 : 16;
-    uint8_t key[64];
-    std::memcpy(key, k1.data(), half);
-    std::memcpy(key + half, k2.data(), half);
-    uint8_t iv[16] = {};
-    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
     std::vector<uint8_t> out(in.size());
-    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
-    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
-                      decrypt ? 0 : 1);
-    int length = 0;
-    int ok = EVP_CipherUpdate(context, out.data(), &length, in.data(), static_cast<int>(in.size()));
-    EVP_CIPHER_CTX_free(context);
-    if (!ok || length != static_cast<int>(in.size())) {
+    if (!xts_pass(k1, k2, key256, unit, in.data(), out.data(), static_cast<int>(in.size()),
+                  decrypt)) {
       std::printf("FAIL seq: OpenSSL XTS refused a unit with a tail\n");
       std::exit(1);
     }
@@ -209,30 +150,23 @@ class Cipher {
   }
 
  private:
-  static uint8_t multiply(uint8_t a, uint8_t b) {
-    uint8_t product = 0;
-    while (b) {
-      if (b & 1) product ^= a;
-      a = static_cast<uint8_t>((a << 1) ^ ((a & 0x80) ? 0x1b : 0));
-      b >>= 1;
-    }
-    return product;
+  static bool xts_pass(const Key& k1, const Key& k2, bool key256, uint64_t unit, const uint8_t* in,
+                       uint8_t* out, int count, bool decrypt) {
+    int half = key256 ? 32 : 16;
+    uint8_t key[64];
+    std::memcpy(key, k1.data(), half);
+    std::memcpy(key + half, k2.data(), half);
+    uint8_t iv[16] = {};
+    for (int i = 0; i < 8; i++) iv[i] = static_cast<uint8_t>(unit >> (8 * i));
+    EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+    EVP_CipherInit_ex(context, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, key, iv,
+                      decrypt ? 0 : 1);
+    int length = 0;
+    int ok = EVP_CipherUpdate(context, out, &length, in, count);
+    EVP_CIPHER_CTX_free(context);
+    return ok && length == count;
   }
-  static uint8_t inverse(uint8_t x) {
-    if (x == 0) return 0;
-    for (int y = 1; y < 256; y++)
-      if (multiply(x, static_cast<uint8_t>(y)) == 1) return static_cast<uint8_t>(y);
-    return 0;
-  }
-  static uint8_t affine(uint8_t x) {
-    uint8_t out = 0x63;
-    for (int i = 0; i < 8; i++) {
-      int bit = ((x >> i) ^ (x >> ((i + 4) % 8)) ^ (x >> ((i + 5) % 8)) ^ (x >> ((i + 6) % 8)) ^
-                 (x >> ((i + 7) % 8))) & 1;
-      out ^= static_cast<uint8_t>(bit << i);
-    }
-    return out;
-  }
+
   std::array<uint8_t, 256> sbox_{};
 };
 
