@@ -5,7 +5,8 @@ The plan was reviewed before any RTL by reviewers who had no part in it and
 who worked concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
 second review of the plan added DR12 to DR16, and DR17 and DR18 are faults
-in the plan found while the units were built. The abort cases DR14 and DR15
+in the plan found while the units were built, and DR19 was found when
+``sj_ctx`` was laid out alone and is still open. The abort cases DR14 and DR15
 no longer apply because abort was dropped from the block, which the
 requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -176,3 +177,16 @@ exist yet says so.
      - The I/O fails from the first piece holding a byte of the offending
        beat, and the specification says so.
      - ``top-small-errors``, ``unit-ingress``
+   * - DR19
+     - ``sj_ctx`` laid out alone under the half-cycle port budgets. The
+       planner lets a chunk's first segment leave in the cycle its egress
+       header is taken, so ``eg_ctx_hdr_ready`` reaches
+       ``ctx_ing_seg_valid`` through logic (-173 ps before placement), and
+       the unit tweak request leaves 882 ps after a flop (-13 ps).
+     - timing
+     - open. Waiting for the header's handshake a cycle earlier costs the
+       latency a cycle (41 against 40), and letting the segment go ahead of
+       its header breaks egress's rule that a piece finds its header
+       waiting. The fix needs egress header credits in the planner, so that
+       the header and the segment leave together from flops.
+     - ``make pnr`` (``sj_ctx``), which fails

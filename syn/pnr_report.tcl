@@ -38,10 +38,14 @@ foreach net [$block getNets] {
   }
 }
 
-# Violations left by the detailed router
+# Violations left by the detailed router. The router writes the report even
+# when it is clean, so a missing report fails the run.
+set failures {}
 set violations 0
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[file exists $drc_report]} {
+if {![file exists $drc_report]} {
+  lappend failures "no router DRC report"
+} else {
   set handle [open $drc_report]
   foreach line [split [read $handle] "\n"] {
     if {[string match "*violation type*" $line]} {
@@ -57,11 +61,23 @@ puts $report "cells $cells"
 puts $report "macros $macros"
 puts $report [format "area_um2 %.0f" $area]
 foreach corner $::env(CORNERS) {
-  puts $report [format "setup_ws_%s_ps %.1f" $corner [worst_slack -corner $corner -max]]
-  puts $report [format "hold_ws_%s_ps %.1f" $corner [worst_slack -corner $corner -min]]
+  foreach {check flag} {setup -max hold -min} {
+    set slack [worst_slack -corner $corner $flag]
+    puts $report [format "%s_ws_%s_ps %.1f" $check $corner $slack]
+    if {$slack < 0} {
+      lappend failures "$check at $corner"
+    }
+  }
 }
 puts $report "unrouted_nets $unrouted"
 puts $report "drc_violations $violations"
+if {$unrouted > 0} {
+  lappend failures "unrouted nets"
+}
+if {$violations > 0} {
+  lappend failures "router DRC violations"
+}
+puts $report [expr {[llength $failures] ? "FAIL [join $failures {, }]" : "PASS"}]
 close $report
 
 # Worst paths per corner
@@ -73,3 +89,7 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -fields {fanout}
 }
 sta::redirect_file_end
+
+if {[llength $failures]} {
+  exit 1
+}
