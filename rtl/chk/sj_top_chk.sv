@@ -138,7 +138,8 @@ module sj_top_chk
 
   // A failed piece never carries plaintext. Failures run to the end of their chunk, so every
   // beat after one with the error flag is failed whole. The first such beat can start with
-  // good bytes, because a tail shifts pieces against the beats.
+  // good bytes, because a tail shifts pieces against the beats, so sj_top_fail_chk checks it
+  // from the piece layout.
   logic enc_err_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
