@@ -130,9 +130,15 @@ costs its direction about one cipher latency of idle slots.
   puts a two-core run at about 80 minutes if both cores stay busy, which is
   inside the two-hour limit but not by a wide margin. Most of it is the
   Verilator builds with coverage and the 34 mutant builds.
-- The port checker's no-plaintext assertion checks every beat of a chunk
-  after its first beat with the error flag, but no longer the first such
-  beat, because a tail shifts pieces against the beats.
+- In the first egress beat of a chunk with the error flag, the port checker
+  checks only the bytes from the start of the beat's last piece on, or the
+  whole beat once an earlier chunk of the I/O has failed. The ports do not
+  show which piece of that beat failed first, so the bytes ahead of its last
+  piece are not checked. The piece layout is not known at the ports for an
+  I/O whose descriptor waited while a command ran on its namespace, whose
+  context still had stray chunks leaving at its handshake, or that received
+  a chunk with a bad byte count. There only the top byte of the beat, or on
+  a chunk's last beat its last 16 bytes, is checked.
 - The key-clearing scan (`top-small_public-key_clear`) runs on the small
   build only.
 - `rtl/seq/sj_xts_seq.sv` is 718 lines, above the split at about 600 lines
