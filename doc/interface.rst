@@ -169,7 +169,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt
+     - level interrupt, from a flop
 
 Streams
 -------
@@ -584,7 +584,8 @@ Reserved bits read as zero.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
-     - same bits; ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
+     - same bits; ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, one
+       cycle later
    * - 0x020
      - ``NS_SEL``
      - RW

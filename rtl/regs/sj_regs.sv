@@ -399,8 +399,18 @@ module sj_regs
   assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
 
-  // Interrupt
-  assign irq = |(irq_status & irq_enable_q);
+  // Interrupt, from a flop because the context error OR is deep
+  logic irq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
 
   // Control and staging registers
   always_ff @(posedge clk or negedge rst_n) begin
