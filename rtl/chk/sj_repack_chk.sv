@@ -13,6 +13,11 @@ module sj_repack_chk
     input logic                                rst_n,
     input logic                                ctx_ing_seg_valid,
     input seg_t                                ctx_ing_seg,
+    input logic                                ing_ctx_seg_ready,
+    input logic                                seg_in_valid,
+    input logic                                next_valid_q,
+    input logic                                p_valid_q,
+    input seg_t                                seg_in,
     input logic                                seg_take,
     input logic                                fire,
     input logic                                final_group,
@@ -34,14 +39,16 @@ module sj_repack_chk
 
   logic seg_load;
   logic [LeftW-1:0] in_total;
+  logic [LeftW-1:0] port_total;
   logic [LeftW-1:0] group_out;
   logic [LeftW-1:0] seg_total_q;
   logic [LeftW+3:0] chunk_in_q;
   logic [LeftW+3:0] chunk_out_q;
   logic unit_begin_q;
 
-  assign seg_load = seg_take && ctx_ing_seg_valid;
-  assign in_total = LeftW'(ctx_ing_seg.seg_bytes)
+  assign seg_load = seg_take && seg_in_valid;
+  assign in_total = LeftW'(seg_in.seg_bytes) + (seg_in.chunk_first ? LeftW'(seg_in.open_bytes) : '0);
+  assign port_total = LeftW'(ctx_ing_seg.seg_bytes)
       + (ctx_ing_seg.chunk_first ? LeftW'(ctx_ing_seg.open_bytes) : '0);
 
   always_comb begin
@@ -72,7 +79,7 @@ module sj_repack_chk
       end
       if (seg_load) begin
         seg_total_q  <= in_total;
-        unit_begin_q <= ctx_ing_seg.unit_begin || ctx_ing_seg.tq_pop;
+        unit_begin_q <= seg_in.unit_begin || seg_in.tq_pop;
       end
     end
   end
@@ -96,11 +103,15 @@ module sj_repack_chk
 
   inner_segment_ends_on_a_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_ing_seg_valid && !ctx_ing_seg.chunk_last && !ctx_ing_seg.flush |-> in_total[3:0] == '0);
+    ctx_ing_seg_valid && !ctx_ing_seg.chunk_last && !ctx_ing_seg.flush |-> port_total[3:0] == '0);
+
+  // A segment waits in the next register only behind a busy one
+  next_only_behind_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid_q |-> p_valid_q);
 
   segment_input_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_ing_seg_valid && !seg_take |=> ctx_ing_seg_valid && $stable(
+    ctx_ing_seg_valid && !ing_ctx_seg_ready |=> ctx_ing_seg_valid && $stable(
       ctx_ing_seg
   ));
 

@@ -96,6 +96,10 @@ module sj_repack
   logic carry_piece;
   logic fire;
   logic seg_take;
+  logic next_valid_q;
+  seg_t next_q;
+  logic seg_in_valid;
+  seg_t seg_in;
 
   // Data of this cycle
   logic [BeatW-1:0] beat_lo;
@@ -191,7 +195,30 @@ module sj_repack
   assign fire = p_valid_q && cbuf_rpk_count >= need && (!emits || out_in_ready)
       && (!carry_piece || carry_wr_ready);
   assign seg_take = rst_n && (!p_valid_q || (fire && final_group));
-  assign ing_ctx_seg_ready = seg_take;
+
+  // The port takes a segment whenever the next-segment register is empty, so
+  // its ready comes from a flop. A segment that arrives while the current one
+  // is busy waits there, and one that arrives when the current one ends goes
+  // straight into the segment state.
+  assign ing_ctx_seg_ready = rst_n && !next_valid_q;
+  assign seg_in_valid = next_valid_q || ctx_ing_seg_valid;
+  assign seg_in = next_valid_q ? next_q : ctx_ing_seg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+    end else if (next_valid_q) begin
+      next_valid_q <= !seg_take;
+    end else begin
+      next_valid_q <= ctx_ing_seg_valid && !seg_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!next_valid_q && ctx_ing_seg_valid && !seg_take) begin
+      next_q <= ctx_ing_seg;
+    end
+  end
   assign rpk_cbuf_pop = fire ? pops : 2'd0;
 
   // Segment state
@@ -207,31 +234,31 @@ module sj_repack
       no_record_q   <= 1'b0;
     end else begin
       if (seg_take) begin
-        p_valid_q <= ctx_ing_seg_valid;
+        p_valid_q <= seg_in_valid;
       end
-      if (seg_take && ctx_ing_seg_valid) begin
-        seg_q.ctx         <= ctx_ing_seg.ctx;
-        seg_q.chunk_first <= ctx_ing_seg.chunk_first;
-        seg_q.chunk_last  <= ctx_ing_seg.chunk_last;
-        seg_q.flush       <= ctx_ing_seg.flush;
-        seg_q.hold        <= ctx_ing_seg.hold;
-        seg_q.tail        <= ctx_ing_seg.tail;
-        seg_q.out_last    <= ctx_ing_seg.out_last;
-        seg_q.last_piece  <= ctx_ing_seg.last_piece;
-        seg_q.unit_begin  <= ctx_ing_seg.unit_begin;
-        seg_q.tq_pop      <= ctx_ing_seg.tq_pop;
-        seg_q.unit        <= ctx_ing_seg.unit;
-        seg_q.fail        <= ctx_ing_seg.fail;
-        seg_q.idle        <= ctx_ing_seg.idle;
+      if (seg_take && seg_in_valid) begin
+        seg_q.ctx         <= seg_in.ctx;
+        seg_q.chunk_first <= seg_in.chunk_first;
+        seg_q.chunk_last  <= seg_in.chunk_last;
+        seg_q.flush       <= seg_in.flush;
+        seg_q.hold        <= seg_in.hold;
+        seg_q.tail        <= seg_in.tail;
+        seg_q.out_last    <= seg_in.out_last;
+        seg_q.last_piece  <= seg_in.last_piece;
+        seg_q.unit_begin  <= seg_in.unit_begin;
+        seg_q.tq_pop      <= seg_in.tq_pop;
+        seg_q.unit        <= seg_in.unit;
+        seg_q.fail        <= seg_in.fail;
+        seg_q.idle        <= seg_in.idle;
         first_group_q     <= 1'b1;
-        no_record_q       <= ctx_ing_seg.idle || 32'(ctx_ing_seg.ctx) >= NumCtx;
-        if (ctx_ing_seg.chunk_first) begin
-          left_q    <= LeftW'(ctx_ing_seg.open_bytes) + LeftW'(ctx_ing_seg.seg_bytes);
-          shift_q   <= ShiftW'(BeatBytes - 32'(ctx_ing_seg.open_bytes));
-          carry_front_q <= ctx_ing_seg.open_bytes != '0;
-          open_q    <= ctx_ing_seg.open_bytes;
+        no_record_q       <= seg_in.idle || 32'(seg_in.ctx) >= NumCtx;
+        if (seg_in.chunk_first) begin
+          left_q    <= LeftW'(seg_in.open_bytes) + LeftW'(seg_in.seg_bytes);
+          shift_q   <= ShiftW'(BeatBytes - 32'(seg_in.open_bytes));
+          carry_front_q <= seg_in.open_bytes != '0;
+          open_q    <= seg_in.open_bytes;
         end else begin
-          left_q    <= LeftW'(ctx_ing_seg.seg_bytes);
+          left_q    <= LeftW'(seg_in.seg_bytes);
           shift_q   <= fire ? span[ShiftW-1:0] : shift_q;
           carry_front_q <= 1'b0;
           open_q    <= '0;
@@ -287,8 +314,7 @@ module sj_repack
     end
   end
 
-  assign carry_rd_en = seg_take && ctx_ing_seg_valid && ctx_ing_seg.chunk_first
-      && !ctx_ing_seg.idle;
+  assign carry_rd_en = seg_take && seg_in_valid && seg_in.chunk_first && !seg_in.idle;
   assign carry_wr_valid = fire && carry_piece && !no_record_q;
 
   // The repacker is the only writer, so the snoop port stays open
@@ -304,7 +330,7 @@ module sj_repack
       .wr_ctx     (seg_q.ctx),
       .wr_data    (carry_wr),
       .rd_en      (carry_rd_en),
-      .rd_ctx     (ctx_ing_seg.ctx),
+      .rd_ctx     (seg_in.ctx),
       .rd_data    (carry_rd),
       .rd_consume (fire && first_group_q && seg_q.chunk_first),
       .snoop_valid(),
@@ -325,11 +351,11 @@ module sj_repack
     out_in.group.idle        = seg_q.idle;
     out_in.lane_valid        = lane_emit;
     for (int i = 0; i < Lanes; i++) begin
-      out_in.piece[i].data  = stream[BlockW*i+:BlockW];
+      out_in.piece[i].data = stream[BlockW*i+:BlockW];
       out_in.piece[i].bytes = lane_emit[i] ? lane_len[i] : '0;
-      out_in.piece[i].fail  = lane_fail[i];
-      out_in.piece[i].hold  = seg_q.hold && lane_last_full[i];
-      out_in.piece[i].tail  = seg_q.tail && lane_short[i];
+      out_in.piece[i].fail = lane_fail[i];
+      out_in.piece[i].hold = seg_q.hold && lane_last_full[i];
+      out_in.piece[i].tail = seg_q.tail && lane_short[i];
       out_in.piece[i].out_last = lane_out_last[i];
     end
   end
