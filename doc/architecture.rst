@@ -126,6 +126,13 @@ Plan segment (``ctx_ing_seg``)
    the tail on the 16-byte grid, so they form a carry-only last segment of
    their own.
 
+   ``sj_ctx`` offers a segment from flops (``ctx_ing_seg_offer``) and flags
+   a chunk's first segment whose egress header has not left yet
+   (``ctx_ing_seg_hdr_wait``). ``sj_top`` turns the offer into
+   ``ctx_ing_seg_valid`` when no header is awaited or in the cycle the
+   header is taken, so the segment never leaves ahead of its header and no
+   unit has a path from an input port to an output port.
+
 Stealing flags of a segment
    ``hold`` marks a segment whose last full piece is the held block of a
    unit with a tail, and ``tail`` a segment whose ``flush`` piece is that
@@ -161,8 +168,10 @@ Tweak request (``ctx_twk_req``)
    Three requesters (encrypt planner, decrypt planner, descriptor intake)
    send ``tweak_req_t``. A handshake reserves the result's place: in the
    requester's tweak queue for a planner, in the first-tweak queue for
-   intake. The planner requests a unit's tweak before it sends that unit's
-   ``tq_pop`` segment. Results keep request order.
+   intake. The planner queues a unit's tweak request in the cycle it queues
+   that unit's ``tq_pop`` segment. The request reaches the port from a skid
+   buffer, and the segment leaves no earlier than the cycle after the
+   request's handshake. Results keep request order.
 
 Tweak queue (``twk_seq_tq``)
    One queue per direction of ``TweakQueueDepth`` entries. Each
@@ -350,7 +359,10 @@ over the front of the first group. A partial last piece leaves as a short
 piece on ``flush`` and otherwise goes back into the carry record at
 ``chunk_last``, with the failed flag of its bytes in bit 127 (a carry holds
 at most 15 bytes, so that bit is free). A segment accepted in cycle ``s``
-gives its first group in cycle ``s+2``. The repacker puts ``hold`` on a
+gives its first group in cycle ``s+2``. The segment port is ready whenever a
+one-entry next-segment register is empty, so its ready leaves from a flop. A
+segment that arrives while the current one is busy waits there, and one
+that arrives as the current one ends goes straight into the segment state. The repacker puts ``hold`` on a
 segment's last full piece, ``tail`` on its short piece and ``out_last`` on
 the tail, or else on the last piece that is not held, which can sit one
 group before the held block.
@@ -377,8 +389,11 @@ Each planner (``sj_planner``) has three stages. The read stage takes the
 header from the port, starts the record read and classifies the chunk,
 holding it while its context is setup-pending. A one-entry hold stage keeps
 the prefetched next chunk. The cut stage sends one segment per cycle,
-requests a unit's tweak in the cycle it queues that unit's ``tq_pop``
+queues a unit's tweak request in the cycle it queues that unit's ``tq_pop``
 segment, and writes the advanced record back with the chunk's last segment.
+The tweak request leaves through a skid buffer, so the cut stage's
+``push_ready`` logic does not reach the port, and the ``tq_pop`` segment
+waits in a three-entry segment queue until the request has left.
 The write-back is forwarded into the read and hold stages and into the next
 load whenever the context matches, so back-to-back chunks of one context
 cost no cycle. A chunk's first segment waits until its egress header has

@@ -86,6 +86,8 @@ module sj_top
   logic           [          1:0]                  ing_ctx_hdr_valid;
   logic           [          1:0]                  ctx_ing_hdr_ready;
   chunk_hdr_t     [          1:0]                  ing_ctx_hdr;
+  logic           [          1:0]                  ctx_ing_seg_offer;
+  logic           [          1:0]                  ctx_ing_seg_hdr_wait;
   logic           [          1:0]                  ctx_ing_seg_valid;
   logic           [          1:0]                  ing_ctx_seg_ready;
   seg_t           [          1:0]                  ctx_ing_seg;
@@ -362,6 +364,12 @@ module sj_top
   assign seq_twk_lane_valid = unused_twk_lane_valid[DirEnc];
   assign seq_twk_lane_block = unused_twk_lane_block[DirEnc];
 
+  // A segment that waits for its egress header goes in the cycle the header
+  // is taken. The gate sits here, between the units, so that neither unit has
+  // a path from an input port to an output port.
+  assign ctx_ing_seg_valid = ctx_ing_seg_offer &
+      (~ctx_ing_seg_hdr_wait | (ctx_eg_hdr_valid & eg_ctx_hdr_ready));
+
   sj_ctx #(
       .NumCtx(NumCtx),
       .NumNs (NumNs)
@@ -376,7 +384,8 @@ module sj_top
       .ing_ctx_hdr_valid   (ing_ctx_hdr_valid),
       .ctx_ing_hdr_ready   (ctx_ing_hdr_ready),
       .ing_ctx_hdr         (ing_ctx_hdr),
-      .ctx_ing_seg_valid   (ctx_ing_seg_valid),
+      .ctx_ing_seg_offer   (ctx_ing_seg_offer),
+      .ctx_ing_seg_hdr_wait(ctx_ing_seg_hdr_wait),
       .ing_ctx_seg_ready   (ing_ctx_seg_ready),
       .ctx_ing_seg         (ctx_ing_seg),
       .ctx_eg_hdr_valid    (ctx_eg_hdr_valid),

@@ -7,7 +7,7 @@ module sj_planner_chk
     input logic                        ing_ctx_hdr_valid,
     input logic                        ctx_ing_hdr_ready,
     input chunk_hdr_t                  ing_ctx_hdr,
-    input logic                        ctx_ing_seg_valid,
+    input logic                        seg_valid,
     input logic                        ing_ctx_seg_ready,
     input seg_t                        ctx_ing_seg,
     input logic                        ctx_eg_hdr_valid,
@@ -20,7 +20,9 @@ module sj_planner_chk
     input logic                        cutting,
     input seg_t                        seg,
     input logic       [UnitBytesW-1:0] unit_left,
-    input logic       [           1:0] hdr_credit_q
+    input logic       [           1:0] hdr_credit_q,
+    input logic       [           1:0] twk_credit_q,
+    input logic       [           1:0] seg_count
 );
 
   localparam int QueueDepth = 8;
@@ -32,13 +34,13 @@ module sj_planner_chk
   logic twk_fire;
 
   assign hdr_fire = ing_ctx_hdr_valid && ctx_ing_hdr_ready;
-  assign seg_fire = ctx_ing_seg_valid && ing_ctx_seg_ready;
+  assign seg_fire = seg_valid && ing_ctx_seg_ready;
   assign twk_fire = ctx_twk_req_valid && twk_ctx_req_ready;
 
   // Handshakes
   seg_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_ing_seg_valid && !ing_ctx_seg_ready |=> ctx_ing_seg_valid && $stable(
+    seg_valid && !ing_ctx_seg_ready |=> seg_valid && $stable(
       ctx_ing_seg
   ));
 
@@ -142,8 +144,12 @@ module sj_planner_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     twk_fire |-> !ctx_twk_req.first && ctx_twk_req.block == '0 && !ctx_twk_req.fail);
 
+  // Every credit belongs to a segment still in the segment queue
   header_credit_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_credit_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_credit_q <= seg_count);
+
+  tweak_credit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_credit_q <= seg_count);
 
   eg_bytes_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_eg_hdr_valid |-> ctx_eg_hdr.bytes != '0);

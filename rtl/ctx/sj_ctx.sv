@@ -22,8 +22,9 @@ module sj_ctx
     output logic       [1:0] ctx_ing_hdr_ready,
     input  chunk_hdr_t [1:0] ing_ctx_hdr,
 
-    // Plan segments
-    output logic [1:0] ctx_ing_seg_valid,
+    // Plan segments, each let through in sj_top once its egress header is taken
+    output logic [1:0] ctx_ing_seg_offer,
+    output logic [1:0] ctx_ing_seg_hdr_wait,
     input  logic [1:0] ing_ctx_seg_ready,
     output seg_t [1:0] ctx_ing_seg,
 
@@ -110,7 +111,8 @@ module sj_ctx
         .ing_ctx_hdr_valid   (ing_ctx_hdr_valid[dir]),
         .ctx_ing_hdr_ready   (ctx_ing_hdr_ready[dir]),
         .ing_ctx_hdr         (ing_ctx_hdr[dir]),
-        .ctx_ing_seg_valid   (ctx_ing_seg_valid[dir]),
+        .ctx_ing_seg_offer   (ctx_ing_seg_offer[dir]),
+        .ctx_ing_seg_hdr_wait(ctx_ing_seg_hdr_wait[dir]),
         .ing_ctx_seg_ready   (ing_ctx_seg_ready[dir]),
         .ctx_ing_seg         (ctx_ing_seg[dir]),
         .ctx_eg_hdr_valid    (ctx_eg_hdr_valid[dir]),
@@ -135,8 +137,8 @@ module sj_ctx
   logic sel_in_range;
   logic [IndexW-1:0] sel_index;
 
-  assign sel_in_range    = 32'(reg_ctx_sel) < NumCtx;
-  assign sel_index       = reg_ctx_sel[IndexW-1:0];
+  assign sel_in_range = 32'(reg_ctx_sel) < NumCtx;
+  assign sel_index    = reg_ctx_sel[IndexW-1:0];
 
   // The status leaves from flops, so no register-file input reaches an output
   // in the same cycle. It trails the selection by one cycle, which an APB read

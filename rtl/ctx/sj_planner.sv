@@ -1,11 +1,11 @@
 // Chunk planner of one direction. A header is taken into the read stage while
 // its plan record is read from the record buffer, classified against the
 // context bits, and then moves to the hold stage or straight into the cut
-// stage. The cut stage sends one segment per cycle, requesting a unit's tweak
-// in the cycle it queues that unit's tq_pop segment, and writes the advanced
-// record back with the chunk's last segment. Held records take that write-back
-// when it hits their context, so back-to-back chunks of one context cost no
-// cycle. An I/O whose units have a tail gets one segment per unit with the
+// stage. The cut stage sends one segment per cycle, queueing a unit's tweak
+// request in the cycle it queues that unit's tq_pop segment, and writes the
+// advanced record back with the chunk's last segment. Held records take that
+// write-back when it hits their context, so back-to-back chunks of one context
+// cost no cycle. An I/O whose units have a tail gets one segment per unit with the
 // stealing flags, and its egress count is worked out over a few cycles before
 // the chunk's first segment, because the chunk end has to be reduced modulo
 // the unit size.
@@ -24,8 +24,9 @@ module sj_planner
     output logic       ctx_ing_hdr_ready,
     input  chunk_hdr_t ing_ctx_hdr,
 
-    // Plan segments
-    output logic ctx_ing_seg_valid,
+    // Plan segments, offered from flops and qualified in sj_top
+    output logic ctx_ing_seg_offer,
+    output logic ctx_ing_seg_hdr_wait,
     input  logic ing_ctx_seg_ready,
     output seg_t ctx_ing_seg,
 
@@ -542,7 +543,7 @@ module sj_planner
   // and overrun chunks of a stealing I/O wait for it too, which costs them
   // two cycles and nothing else.
   assign prep_needed = cut_valid_q && first_cut_q && steal_cut_q;
-  assign prep_busy = prep_needed && prep_q != PrepDone;
+  assign prep_busy   = prep_needed && prep_q != PrepDone;
 
   always_comb begin
     div_hit = 1'b0;
@@ -627,7 +628,7 @@ module sj_planner
       hdr_due = reach;
     end
   end
-  assign needs_hdr = first_cut_q && hdr_due;
+  assign needs_hdr  = first_cut_q && hdr_due;
   assign eg_nonzero = first_cut_q ? hdr_due : eg_nonzero_q;
 
   // Output queues
@@ -635,6 +636,9 @@ module sj_planner
   logic eg_in_ready;
   logic push_ready;
   logic push;
+  logic twk_req_valid;
+  logic twk_req_ready;
+  tweak_req_t twk_req;
   // Queue fill levels are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] seg_count;
@@ -648,28 +652,46 @@ module sj_planner
 
   assign push_ready = cut_valid_q && !prep_busy && seg_in_ready && (!needs_hdr || eg_in_ready) &&
                       (!(seg_last && needs_wb) || rec_wr_ready);
-  assign ctx_twk_req_valid = push_ready && seg.tq_pop;
-  assign push = push_ready && (!seg.tq_pop || twk_ctx_req_ready);
+  assign twk_req_valid = push_ready && seg.tq_pop;
+  assign push = push_ready && (!seg.tq_pop || twk_req_ready);
   assign cut_done = push && seg_last;
   assign wb_fire = cut_done && needs_wb;
 
   always_comb begin
-    ctx_twk_req.first = 1'b0;
-    ctx_twk_req.dir   = Dir;
-    ctx_twk_req.ctx   = ctx_cut_q;
-    ctx_twk_req.ns    = rec_cut_q.ns;
-    ctx_twk_req.epoch = rec_cut_q.epoch;
-    ctx_twk_req.unit  = rec_cut_q.unit;
-    ctx_twk_req.block = '0;
-    ctx_twk_req.fail  = 1'b0;
+    twk_req.first = 1'b0;
+    twk_req.dir   = Dir;
+    twk_req.ctx   = ctx_cut_q;
+    twk_req.ns    = rec_cut_q.ns;
+    twk_req.epoch = rec_cut_q.epoch;
+    twk_req.unit  = rec_cut_q.unit;
+    twk_req.block = '0;
+    twk_req.fail  = 1'b0;
   end
+
+  // The request leaves through a skid buffer, because push_ready takes most
+  // of a cycle and the tweak generator's arbiter sits behind the port. Its
+  // segment waits in the segment queue for the request to leave.
+  sj_skid #(
+      .Width($bits(tweak_req_t))
+  ) u_twk_req_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (twk_req_valid),
+      .in_ready (twk_req_ready),
+      .in_data  (twk_req),
+      .out_valid(ctx_twk_req_valid),
+      .out_ready(twk_ctx_req_ready),
+      .out_data (ctx_twk_req)
+  );
 
   assign seg_in.needs_hdr = needs_hdr;
   assign seg_in.seg = seg;
 
+  // Three entries, because a tq_pop segment waits at least two cycles for its
+  // tweak request credit and the port must still take one a cycle
   sj_fifo #(
       .Width(SegEntryW),
-      .Depth(2)
+      .Depth(3)
   ) u_seg_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -697,22 +719,40 @@ module sj_planner
       .count    (eg_count)
   );
 
-  // A chunk's first segment leaves no earlier than its egress header. The
-  // credit counts headers that left ahead of their segment.
+  // A chunk's first segment leaves no earlier than its egress header, and a
+  // tq_pop segment after its tweak request has left. The credits count
+  // headers and requests that left ahead of their segment. A segment that
+  // still waits for its header is offered with hdr_wait, and sj_top lets it
+  // through in the cycle the header is taken, so the egress handshake never
+  // reaches a port of this unit.
   logic [1:0] hdr_credit_q;
+  logic [1:0] twk_credit_q;
   logic seg_hdr_ok;
+  logic seg_twk_ok;
+  logic seg_valid;
+  logic twk_pop;
 
   assign eg_pop = ctx_eg_hdr_valid && eg_ctx_hdr_ready;
-  assign seg_hdr_ok = !seg_head.needs_hdr || hdr_credit_q != '0 || eg_pop;
-  assign ctx_ing_seg_valid = seg_head_valid && seg_hdr_ok;
+  assign twk_pop = ctx_twk_req_valid && twk_ctx_req_ready;
+  assign seg_twk_ok = !seg_head.seg.tq_pop || twk_credit_q != '0;
+  assign seg_hdr_ok = !ctx_ing_seg_hdr_wait || eg_pop;
+  assign ctx_ing_seg_offer = seg_head_valid && seg_twk_ok;
+  assign ctx_ing_seg_hdr_wait = seg_head.needs_hdr && hdr_credit_q == '0;
+  assign seg_valid = ctx_ing_seg_offer && seg_hdr_ok;
   assign ctx_ing_seg = seg_head.seg;
-  assign seg_pop = ctx_ing_seg_valid && ing_ctx_seg_ready;
+  assign seg_pop = seg_valid && ing_ctx_seg_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_credit_q <= '0;
-    end else if (eg_pop != (seg_pop && seg_head.needs_hdr)) begin
-      hdr_credit_q <= eg_pop ? hdr_credit_q + 1'b1 : hdr_credit_q - 1'b1;
+      twk_credit_q <= '0;
+    end else begin
+      if (eg_pop != (seg_pop && seg_head.needs_hdr)) begin
+        hdr_credit_q <= eg_pop ? hdr_credit_q + 1'b1 : hdr_credit_q - 1'b1;
+      end
+      if (twk_pop != (seg_pop && seg_head.seg.tq_pop)) begin
+        twk_credit_q <= twk_pop ? twk_credit_q + 1'b1 : twk_credit_q - 1'b1;
+      end
     end
   end
 

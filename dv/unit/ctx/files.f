@@ -1,11 +1,13 @@
 rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv
+rtl/common/sj_skid.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/ctx/sj_ctx_intake.sv
 rtl/ctx/sj_planner.sv
 rtl/ctx/sj_ctx.sv
 rtl/chk/sj_fifo_chk.sv
+rtl/chk/sj_skid_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_planner_chk.sv
 rtl/chk/sj_ctx_chk.sv

@@ -44,6 +44,13 @@ module tb_ctx
   assign cfg_num_ctx = 16'(NumCtx);
   assign cfg_num_ns  = 16'(NumNs);
 
+  // The segment qualifier that sj_top places between the units
+  logic [1:0] ctx_ing_seg_offer;
+  logic [1:0] ctx_ing_seg_hdr_wait;
+
+  assign ctx_ing_seg_valid = ctx_ing_seg_offer &
+      (~ctx_ing_seg_hdr_wait | (ctx_eg_hdr_valid & eg_ctx_hdr_ready));
+
   sj_ctx #(
       .NumCtx(NumCtx),
       .NumNs (NumNs)
@@ -58,7 +65,8 @@ module tb_ctx
       .ing_ctx_hdr_valid   (ing_ctx_hdr_valid),
       .ctx_ing_hdr_ready   (ctx_ing_hdr_ready),
       .ing_ctx_hdr         (ing_ctx_hdr),
-      .ctx_ing_seg_valid   (ctx_ing_seg_valid),
+      .ctx_ing_seg_offer   (ctx_ing_seg_offer),
+      .ctx_ing_seg_hdr_wait(ctx_ing_seg_hdr_wait),
       .ing_ctx_seg_ready   (ing_ctx_seg_ready),
       .ctx_ing_seg         (ctx_ing_seg),
       .ctx_eg_hdr_valid    (ctx_eg_hdr_valid),
