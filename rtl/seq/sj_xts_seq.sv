@@ -167,6 +167,10 @@ module sj_xts_seq
   logic [CreditW-1:0] s1_count;
 
   logic [Lanes-1:0] issue_valid;
+  logic [Lanes-1:0] issue_tail;
+  logic [Lanes-1:0] issue_fail;
+  logic [Lanes-1:0][BlockW-1:0] issue_tweak;
+  logic [Lanes-1:0][BlockW-1:0] issue_block;
   logic [Lanes-1:0] lane_in_valid;
   logic [Lanes-1:0][BlockW-1:0] lane_in_block;
   logic [Lanes-1:0][KeyW-1:0] lane_in_key;
@@ -190,14 +194,13 @@ module sj_xts_seq
   logic gap_q;
   logic recomb_fail_q;
   logic recomb_rd;
-  logic recomb_rd_q;
   logic recomb_take;
-  logic recomb_key_ok;
   logic recomb_key_fail;
   logic recomb_piece_fail;
   logic [BlockW-1:0] recomb_pre_q;
   logic [CtxW-1:0] side_ctx_q;
   tweak_rec_t side_rec_q;
+  logic unused_side_rec;
   logic [BlockW-1:0] side_tail_q;
   tweak_rec_t side_fail_rec;
   logic s2_poison;
@@ -284,11 +287,6 @@ module sj_xts_seq
   assign write_back_now = advance && s2_valid_q && s2_q.write_back;
   assign seq_twk_init_ready = live_q && rec_wr_ready && !write_back_now && !recomb_fail_q;
   assign rec_rd_data = tweak_rec_t'(rec_rd_bits);
-
-  always_comb begin
-    side_fail_rec = side_rec_q;
-    side_fail_rec.failed = 1'b1;
-  end
 
   sj_rec_wbuf #(
       .Width  (RecW),
@@ -495,58 +493,44 @@ module sj_xts_seq
       : (s2_valid_q && s2_q.key_need));
   assign seq_km_slot = recomb_rd ? side_rec_q.slot : (advance ? unit_rec.slot : s2_q.slot);
 
-  // Tail side register. Only one tail is out at a time, so one register
-  // keeps its bytes for the lane exit and its unit's key for the recombined
-  // block.
+  // Tail and recombined block
   assign tail_issue = advance && s2_valid_q && s2_q.has_tail;
-
-  always_ff @(posedge clk) begin
-    if (tail_issue) begin
-      side_ctx_q <= s2_q.ctx;
-      side_rec_q <= s2_q.rec;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (s2_q.lane_valid[lane] && s2_q.lane[lane].tail) begin
-          side_rec_q.tweak <= s2_q.lane[lane].tweak;
-          side_tail_q <= (s2_q.lane[lane].fail || s2_key_fail) ? '0 : s2_q.lane[lane].block;
-        end
-      end
-    end
-  end
-
-  // Recombined block. We read its key in the cycle before we take it, and a
-  // tweak request on lane 0 or a missing credit puts the take off by a cycle.
-  assign recomb_take = wait_q && cts_seq_recomb_valid && recomb_rd_q && (credit_q != '0)
-      && !(TweakSlot && twk_seq_lane_valid);
-  assign recomb_rd = wait_q && cts_seq_recomb_valid && !recomb_take;
   assign seq_cts_recomb_ready = recomb_take;
-  assign recomb_key_ok = km_seq_key.valid && !km_seq_key.closing
-      && (km_seq_key.gen == side_rec_q.gen) && (km_seq_key.key256 == side_rec_q.key256);
-  assign recomb_key_fail = recomb_take && !cts_seq_recomb_fail && !recomb_key_ok;
-  assign recomb_piece_fail = cts_seq_recomb_fail || !recomb_key_ok;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= 1'b0;
-      gap_q <= 1'b0;
-      recomb_rd_q <= 1'b0;
-      recomb_fail_q <= 1'b0;
-    end else begin
-      if (tail_issue) begin
-        wait_q <= 1'b1;
-      end else if (recomb_take) begin
-        wait_q <= 1'b0;
-      end
-      gap_q <= (Lanes == 1) && recomb_take;
-      recomb_rd_q <= recomb_rd;
-      recomb_fail_q <= recomb_key_fail;
-    end
-  end
+  // The recombined block's key check reads the rest of the side record
+  assign unused_side_rec = ^{side_rec_q.gen, side_rec_q.failed, side_rec_q.ns, side_rec_q.epoch};
 
-  always_ff @(posedge clk) begin
-    if (recomb_rd) begin
-      recomb_pre_q <= cts_seq_recomb_block ^ side_rec_q.tweak;
-    end
-  end
+  sj_seq_steal #(
+      .Lanes(Lanes)
+  ) u_steal (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tail_issue          (tail_issue),
+      .issue_ctx           (s2_q.ctx),
+      .issue_rec           (s2_q.rec),
+      .issue_tail          (issue_tail),
+      .issue_fail          (issue_fail),
+      .issue_tweak         (issue_tweak),
+      .issue_block         (issue_block),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .credit_free         (credit_q != '0),
+      .tweak_busy          (TweakSlot && twk_seq_lane_valid),
+      .km_seq_key          (km_seq_key),
+      .wait_q              (wait_q),
+      .gap_q               (gap_q),
+      .recomb_rd           (recomb_rd),
+      .recomb_take         (recomb_take),
+      .recomb_key_fail     (recomb_key_fail),
+      .recomb_piece_fail   (recomb_piece_fail),
+      .recomb_fail_q       (recomb_fail_q),
+      .recomb_pre_q        (recomb_pre_q),
+      .side_ctx_q          (side_ctx_q),
+      .side_rec_q          (side_rec_q),
+      .side_fail_rec       (side_fail_rec),
+      .side_tail_q         (side_tail_q)
+  );
 
   // Issue, with the tweak slot ahead of data on lane 0. A tail enters as an
   // empty marker with a zero key.
@@ -557,6 +541,10 @@ module sj_xts_seq
     assign issue_valid[lane] = advance && s2_valid_q && s2_q.lane_valid[lane];
     assign piece_fail = s2_q.lane[lane].fail || s2_key_fail;
     assign marker = piece_fail || s2_q.lane[lane].tail;
+    assign issue_tail[lane] = s2_q.lane_valid[lane] && s2_q.lane[lane].tail;
+    assign issue_fail[lane] = piece_fail;
+    assign issue_tweak[lane] = s2_q.lane[lane].tweak;
+    assign issue_block[lane] = s2_q.lane[lane].block;
     assign line_in_valid[lane] = issue_valid[lane] || ((lane == 0) && recomb_take);
     assign line_in_tweak[lane] = ((lane == 0) && recomb_take) ? side_rec_q.tweak
         : s2_q.lane[lane].tweak;

@@ -9,6 +9,7 @@ rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_dec_round.sv
 rtl/aes/sj_aes_enc_lane.sv
 rtl/aes/sj_aes_dec_lane.sv
+rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
 rtl/chk/sj_xts_seq_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
