@@ -463,7 +463,9 @@ takes one more cycle, in which every stage holds and we write a failed
 tweak record for its context, set the failed bit of the running state when
 that state is still its I/O's, and fail a group of its context that waits
 in stage 2. Later groups of the I/O then find the failure through the usual
-record and running-state paths.
+record and running-state paths. The side register and the take of the
+recombined block sit in their own module, ``sj_seq_steal``, inside
+``sj_xts_seq``.
 
 AES lanes
 ~~~~~~~~~
