@@ -6,7 +6,7 @@ who worked concrete cases through it: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the budgets. A
 second review of the plan added DR12 to DR16, and DR17 and DR18 are faults
 in the plan found while the units were built, and DR19 was found when
-``sj_ctx`` was laid out alone and is still open. The abort cases DR14 and DR15
+``sj_ctx`` was laid out alone. The abort cases DR14 and DR15
 no longer apply because abort was dropped from the block, which the
 requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -179,14 +179,19 @@ exist yet says so.
      - ``top-small-errors``, ``unit-ingress``
    * - DR19
      - ``sj_ctx`` laid out alone under the half-cycle port budgets. The
-       planner lets a chunk's first segment leave in the cycle its egress
-       header is taken, so ``eg_ctx_hdr_ready`` reaches
+       planner let a chunk's first segment leave in the cycle its egress
+       header was taken, so ``eg_ctx_hdr_ready`` reached
        ``ctx_ing_seg_valid`` through logic (-173 ps before placement), and
-       the unit tweak request leaves 882 ps after a flop (-13 ps).
+       the unit tweak request left 882 ps after a flop (-13 ps). Waiting a
+       cycle for the header instead costs the latency a cycle (41 against
+       40).
      - timing
-     - open. Waiting for the header's handshake a cycle earlier costs the
-       latency a cycle (41 against 40), and letting the segment go ahead of
-       its header breaks egress's rule that a piece finds its header
-       waiting. The fix needs egress header credits in the planner, so that
-       the header and the segment leave together from flops.
-     - ``make pnr`` (``sj_ctx``), which fails
+     - ``sj_ctx`` offers the segment from flops with a flag for a segment
+       that still waits for its header, and one gate in ``sj_top`` lets it
+       through in the cycle the header is taken. The tweak request leaves
+       through a skid buffer, its segment waits for the request's
+       handshake, and the segment queue has a third entry so the wait costs
+       no rate.
+     - ``make elab`` (no input to output path at the ports of ``sj_top``),
+       ``make pnr`` (``sj_ctx``), ``unit-ctx``, ``top-small-latency``,
+       ``top-large-latency``
