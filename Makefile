@@ -12,6 +12,27 @@ VFLAGS := --assert --x-assign unique --x-initial unique -Wno-fatal \
 BUILDS := small large
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
+# Coverage builds, for make coverage and the mutant copies. The coverage setup of the top level
+# is one function of about 20000 calls, which takes gcc over 20 minutes unless it is split. Each
+# generated file compiles on its own (no output groups), so that a mutant rebuilds only the files
+# its change touches and takes the rest from the compiler cache.
+COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 --output-groups 0 \
+  $(CURDIR)/dv/coverage_dump.cpp \
+  -LDFLAGS "-Wl,--wrap=_ZN13VerilatedSymsC2EP16VerilatedContext -Wl,--wrap=_ZN13VerilatedSymsD2Ev"
+ifdef COVERAGE
+  VFLAGS += $(COV_FLAGS)
+endif
+
+# Compiler cache, shared with the mutant copies. Paths under the base folder are hashed relative
+# to the build folder, so a copy's unchanged files match those of the main tree. Depend mode takes
+# the headers from the compiler's .d files, which saves a preprocessor run on every miss.
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE ?= ccache
+  export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+  export CCACHE_BASEDIR ?= $(CURDIR)
+  export CCACHE_DEPEND ?= 1
+endif
+
 .PHONY: all ci lint test elab mutants mutants-check clean
 all: lint elab test
 
@@ -81,14 +102,10 @@ clean:
 FORCE:
 
 # Line, branch and cover property coverage of every unit and top-level test, built in $(BUILD)/cov.
-# The same run gives the test result, so a failing test fails this target too. The coverage setup
-# of the top level is one function of about 20000 calls, which takes gcc over 20 minutes unless it
-# is split.
-COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 $(CURDIR)/dv/coverage_dump.cpp \
-  -LDFLAGS "-Wl,--wrap=_ZN13VerilatedSymsC2EP16VerilatedContext -Wl,--wrap=_ZN13VerilatedSymsD2Ev"
+# The same run gives the test result, so a failing test fails this target too.
 .PHONY: coverage
 coverage:
-	@$(MAKE) -k -s -j $(JOBS) JOBS=2 --no-print-directory BUILD=$(BUILD)/cov VFLAGS='$(VFLAGS) $(COV_FLAGS)' \
+	@$(MAKE) -k -s -j $(JOBS) JOBS=2 --no-print-directory BUILD=$(BUILD)/cov COVERAGE=1 \
 	  $(subst $(BUILD)/,$(BUILD)/cov/,$(BINARIES)); \
 	BUILD=$(BUILD)/cov COVERAGE=1 $(TEST_LIST) bash dv/run_tests.sh; tests=$$?; \
 	BUILD=$(BUILD)/cov $(TEST_LIST) python3 dv/coverage.py && exit $$tests
