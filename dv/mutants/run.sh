@@ -3,13 +3,16 @@
 # test there, several at a time. A mutant is killed when the test fails (a
 # mismatch, an assertion or the cycle watchdog). A build error or a time-out
 # is no kill and fails the run, as does a survivor that is not waived or a
-# stale row. Mutants build like make test, one compile job each, because the
-# tests of an -O0 build ran about ten times slower.
+# stale row. Mutants build like make coverage, one compile job each, so the
+# generated files a mutant leaves unchanged come from the compiler cache that
+# the coverage builds filled.
 # "run.sh check" only checks that every row's old text is on its line.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-build=$(realpath -m "${BUILD:-build}")/mutants
+out=$(realpath -m "${BUILD:-build}")
+build=$out/mutants
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 
 # Rows of joined units, oldest first
 rows() {
@@ -52,14 +55,15 @@ open(path, "w").write("\n".join(lines))
 PY
 
   if [ "${test#unit-}" != "$test" ]; then
-    binary=build/unit/${test#unit-}/Vtb
+    binary=build/cov/unit/${test#unit-}/Vtb
     args="+verilator+seed+1 +verilator+rand+reset+2"
   else
     spec=${test#top-}
-    binary=build/top_${spec%%-*}/Vtb
+    binary=build/cov/top_${spec%%-*}/Vtb
     args="+test=${spec#*-} +verilator+seed+1 +verilator+rand+reset+2"
   fi
-  if ! make -C "$work" -s "$binary" BUILD=build JOBS=1 > "$work/build.log" 2>&1; then
+  args="$args +verilator+coverage+file+build/coverage.dat"
+  if ! make -C "$work" -s "$binary" BUILD=build/cov COVERAGE=1 JOBS=1 > "$work/build.log" 2>&1; then
     echo "BROKEN $id $file:$line (does not build)"; return
   fi
   (cd "$work" && timeout 900 "$binary" $args > run.log 2>&1)
@@ -83,7 +87,11 @@ esac
 
 mkdir -p "$build"
 check > "$build/stale.txt"
-ids=$(rows | awk -F'\t' '{ print $1 }' | grep -vxF -f <(awk '{ print $2 }' "$build/stale.txt"))
+
+# Top-level rows first, being the longest, and one row of each test before
+# its repeats, so that no two builds of one testbench run cold side by side
+ids=$(rows | awk -F'\t' '{ print (seen[$7]++ > 0) ($7 ~ /^top/ ? 0 : 1), $1 }' | sort -s -k1,1 |
+  awk '{ print $2 }' | grep -vxF -f <(awk '{ print $2 }' "$build/stale.txt"))
 printf '%s\n' $ids | xargs -P "${MUTANT_JOBS:-$(nproc)}" -n 1 bash "$0" one | cat "$build/stale.txt" - | sort | tee "$build/summary.txt"
 killed=$(grep -c '^KILLED' "$build/summary.txt")
 survived=$(grep -c '^SURVIVED' "$build/summary.txt")
