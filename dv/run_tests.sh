@@ -51,4 +51,4 @@ for entry in "${list[@]}"; do
 done
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
