@@ -103,7 +103,7 @@ Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
   slot_keys_.resize(build_.num_slots);
   ns_known_.assign(build_.num_ns, false);
   ns_cfg_.resize(build_.num_ns);
-  ns_quiet_until_.assign(build_.num_ns, 0);
+  ns_history_.resize(build_.num_ns);
   trace_ = context->commandArgsPlusMatch("trace")[0] != '\0';
   keep_going_ = context->commandArgsPlusMatch("keep_going")[0] != '\0';
   Vsj_top& t = *top_;
@@ -204,9 +204,8 @@ void Env::step() {
                     desc_current_.desc.ctx, desc_current_.desc.ns);
       }
       for (const DescTx& tx : desc_queue_) {
-        std::printf("descriptor %" PRId64 " queued: ctx %u ns %u wait_free %d quiet %d busy %d\n",
-                    tx.id, tx.desc.ctx, tx.desc.ns, tx.wait_free ? 1 : 0,
-                    ns_quiet(tx.desc.ns) ? 1 : 0,
+        std::printf("descriptor %" PRId64 " queued: ctx %u ns %u wait_free %d busy %d\n", tx.id,
+                    tx.desc.ctx, tx.desc.ns, tx.wait_free ? 1 : 0,
                     tx.desc.ctx < build_.num_ctx && model_.ctx_busy(tx.desc.ctx) ? 1 : 0);
       }
     }
@@ -237,7 +236,8 @@ void Env::wait_until(const std::function<bool()>& done, uint64_t max_cycles,
 bool Env::pending() const {
   return !ingress_[kEnc].queue.empty() || !ingress_[kDec].queue.empty() ||
          !desc_queue_.empty() || desc_valid_ || !egress_[kEnc].expected.empty() ||
-         !egress_[kDec].expected.empty() || apb_phase_ != 0;
+         !egress_[kDec].expected.empty() || !choices_[kEnc].empty() || !choices_[kDec].empty() ||
+         apb_phase_ != 0;
 }
 
 void Env::drain(uint64_t max_cycles) {
@@ -263,7 +263,7 @@ void Env::assert_reset() {
   for (auto& codes : ctx_codes_) codes.clear();
   for (auto& keys : slot_keys_) keys.clear();
   std::fill(ns_known_.begin(), ns_known_.end(), false);
-  std::fill(ns_quiet_until_.begin(), ns_quiet_until_.end(), 0);
+  for (auto& history : ns_history_) history.clear();
   commands_.clear();
   model_.set_kek(kek_.empty() ? Bytes(32, 0).data() : kek_.data(), kek_valid_);
 }
@@ -278,6 +278,8 @@ void Env::clear_agents() {
     egress_[dir].expected.clear();
     egress_[dir].tracked.clear();
     egress_[dir].beat = 0;
+    egress_[dir].open_choice = false;
+    choices_[dir].clear();
   }
   desc_queue_.clear();
   desc_valid_ = false;
@@ -367,7 +369,16 @@ void Env::sample_ingress(int dir) {
                   dir_name(dir), expected.serial, chunk.in.ctx, chunk.in.bytes, expected.bytes,
                   expected.io_end ? " io_end" : "");
     }
-    if (expected.bytes > 0) {
+    const bool choice = ctx < build_.num_ctx && tracks_[ctx].active &&
+                        !tracks_[ctx].outcomes.empty() && tracks_[ctx].desc.dir == dir;
+    if (choice) {
+      if (!ing.tracked || chunk.in.fault_beat >= 0) {
+        fail(format("test setup: context %u sent an overrun or a framing fault while its "
+                    "descriptor has two outcomes, which the scoreboard cannot follow",
+                    ctx));
+      }
+      add_choice_chunk(tracks_[ctx], chunk.in.bytes, expected);
+    } else if (expected.bytes > 0) {
       egress_[dir].expected.push_back(std::move(expected));
       egress_[dir].tracked.push_back(ing.tracked);
     }
@@ -425,11 +436,20 @@ void Env::sample_egress(int dir) {
   Bytes data(kBeatBytes);
   get_bytes(OUT_PORT(dir, tdata), data.data(), kBeatBytes);
 
+  if (eg.beat == 0 && !eg.open_choice) start_choice_chunk(dir, ctx, bytes, io_end);
+  if (eg.open_choice) {
+    sample_choice_beat(dir, ctx, bytes, last, error, io_end, data);
+    return;
+  }
   if (eg.expected.empty()) {
     fail(format("%s egress: unexpected beat (ctx %u, bytes %u, tlast %d, error %d, io_end %d)",
                 dir_name(dir), ctx, bytes, last, error, io_end));
   }
   const sj::ExpectedChunk& e = eg.expected.front();
+  if (eg.beat == 0) {
+    // Chunks of I/Os with two outcomes that come before this one must be empty
+    for (uint32_t other : choices_[dir]) settle_before(dir, other, e.serial);
+  }
   IoTrack* io = eg.tracked.front() ? &tracks_[e.ctx] : nullptr;
   if (io != nullptr) update_exposure(*io);
   // Data and error flags of an I/O that met a command are judged by the command rule at io_end
@@ -505,12 +525,151 @@ void Env::sample_egress(int dir) {
   }
 }
 
+// The first beat of a chunk from a context whose I/O has two outcomes. Under each outcome still
+// open the beat can only be the I/O's next chunk with egress bytes, and only if no chunk of the
+// exact queue came in before it. Outcomes under which the beat does not fit are dropped.
+bool Env::start_choice_chunk(int dir, uint32_t ctx, uint32_t bytes, bool io_end) {
+  Egress& eg = egress_[dir];
+  if (choices_[dir].count(ctx) == 0) return false;
+  IoTrack& io = tracks_[ctx];
+  const uint64_t exact = eg.expected.empty() ? UINT64_MAX : eg.expected.front().serial;
+  std::vector<size_t> next(io.outcomes.size(), SIZE_MAX);
+  bool any = false;
+  for (size_t k = 0; k < io.outcomes.size(); k++) {
+    const IoOutcome& o = io.outcomes[k];
+    if (!o.alive) continue;
+    size_t g = o.next;
+    while (g < io.chunks.size() && io.chunks[g].bytes[k] == 0) g++;
+    if (g < io.chunks.size() && io.chunks[g].serial < exact) {
+      next[k] = g;
+      any = true;
+    }
+  }
+  if (!any) return false;
+
+  std::string allowed;
+  uint64_t first_serial = UINT64_MAX;
+  bool kept = false;
+  for (size_t k = 0; k < io.outcomes.size(); k++) {
+    IoOutcome& o = io.outcomes[k];
+    if (!o.alive) continue;
+    if (next[k] == SIZE_MAX) {
+      o.alive = false;
+      continue;
+    }
+    const OutChunk& chunk = io.chunks[next[k]];
+    allowed += format(" %u%s", chunk.bytes[k], chunk.last ? " with io_end" : "");
+    if (chunk.bytes[k] == bytes && chunk.last == io_end) {
+      kept = true;
+      first_serial = std::min(first_serial, chunk.serial);
+    } else {
+      o.alive = false;
+      next[k] = SIZE_MAX;
+    }
+  }
+  if (!kept) {
+    fail(format("%s egress ctx %u: a chunk of %u bytes%s, where the outcomes its descriptor may "
+                "have had allow%s",
+                dir_name(dir), ctx, bytes, io_end ? " with io_end" : "", allowed.c_str()));
+  }
+  for (uint32_t other : choices_[dir]) {
+    if (other != ctx) settle_before(dir, other, first_serial);
+  }
+  eg.open_choice = true;
+  eg.choice_ctx = ctx;
+  eg.choice_bytes = bytes;
+  eg.choice_io_end = io_end;
+  eg.choice_chunk = next;
+  return true;
+}
+
+// A chunk that came in before `serial` has left. Under every outcome still open, the I/O of
+// this context must have no chunk with egress bytes left before it.
+void Env::settle_before(int dir, uint32_t ctx, uint64_t serial) {
+  IoTrack& io = tracks_[ctx];
+  bool any = false;
+  uint64_t missing = 0;
+  for (size_t k = 0; k < io.outcomes.size(); k++) {
+    IoOutcome& o = io.outcomes[k];
+    if (!o.alive) continue;
+    while (o.next < io.chunks.size() && io.chunks[o.next].serial < serial &&
+           io.chunks[o.next].bytes[k] == 0) {
+      o.next++;
+    }
+    if (o.next < io.chunks.size() && io.chunks[o.next].serial < serial) {
+      missing = io.chunks[o.next].serial;
+      o.alive = false;
+    } else {
+      any = true;
+    }
+  }
+  if (!any) {
+    fail(format("%s egress: chunk %" PRIu64 " of ctx %u has not left, but a chunk that came in "
+                "after it (%" PRIu64 ") is leaving",
+                dir_name(dir), missing, ctx, serial));
+  }
+}
+
+// A beat of a chunk whose I/O has two outcomes. Its data and error flags are judged at io_end.
+void Env::sample_choice_beat(int dir, uint32_t ctx, uint32_t bytes, bool last, bool error,
+                             bool io_end, const Bytes& data) {
+  Egress& eg = egress_[dir];
+  IoTrack& io = tracks_[eg.choice_ctx];
+  const size_t k = eg.beat;
+  const size_t beats = (eg.choice_bytes + kBeatBytes - 1) / kBeatBytes;
+  const std::string where = format("%s egress ctx %u beat %zu of %zu (descriptor with two outcomes)",
+                                   dir_name(dir), eg.choice_ctx, k, beats);
+  auto differs = [&](const char* field, uint64_t expected, uint64_t seen) {
+    mismatch(where + format(": %s expected %" PRIu64 " seen %" PRIu64, field, expected, seen));
+  };
+  if (ctx != eg.choice_ctx) differs("tuser_ctx", eg.choice_ctx, ctx);
+  if (bytes != eg.choice_bytes) differs("tuser_bytes", eg.choice_bytes, bytes);
+  if (io_end != eg.choice_io_end) differs("tuser_io_end", eg.choice_io_end, io_end);
+  if (last != (k + 1 == beats)) differs("tlast", k + 1 == beats, last);
+  const size_t valid = std::min<size_t>(kBeatBytes, eg.choice_bytes - k * kBeatBytes);
+  for (size_t i = valid; i < static_cast<size_t>(kBeatBytes); i++) {
+    if (data[i] != 0) {
+      mismatch(where + format(": byte %zu past the end of the chunk is 0x%02x", i, data[i]));
+      break;
+    }
+  }
+  checks_++;
+
+  if (capture_) {
+    Bytes& sink = capture_data_[dir][eg.choice_ctx];
+    sink.insert(sink.end(), data.begin(), data.begin() + static_cast<long>(valid));
+  }
+  io.out.insert(io.out.end(), data.begin(), data.begin() + static_cast<long>(valid));
+  io.out_cycle.resize(io.out.size(), cycle_);
+  io.out_beat.resize(io.out.size(), egress_beats_[dir]);
+  io.out_error.resize(io.out.size(), error ? 1 : 0);
+
+  eg.beat++;
+  if (eg.beat < beats) return;
+  for (size_t n = 0; n < io.outcomes.size(); n++) {
+    if (io.outcomes[n].alive) io.outcomes[n].next = eg.choice_chunk[n] + 1;
+  }
+  eg.open_choice = false;
+  eg.beat = 0;
+  if (trace_) {
+    std::printf("%" PRIu64 " %s out chunk of ctx %u bytes %u%s (two outcomes)\n", cycle_,
+                dir_name(dir), eg.choice_ctx, eg.choice_bytes, eg.choice_io_end ? " io_end" : "");
+  }
+  if (eg.choice_io_end) {
+    const uint32_t done = eg.choice_ctx;
+    choices_[dir].erase(done);
+    close_track(done);
+    model_.io_end_accepted(done);
+    ctx_free_cycle_[done] = cycle_;
+  }
+}
+
 // Descriptor driver. The first descriptor whose context is free goes next, as a front end
 // would post it; one that may find its context busy goes only from the head of the queue.
 void Env::drive_desc() {
   if (!rst_n_) desc_valid_ = false;
   if (rst_n_ && !desc_valid_ && !desc_queue_.empty() && !chance(gap_percent_)) {
-    // A descriptor held back by a namespace command keeps later ones of its context behind it
+    // A descriptor held back keeps later ones of its context behind it
     std::set<uint32_t> passed;
     for (auto it = desc_queue_.begin(); it != desc_queue_.end(); ++it) {
       bool head = it == desc_queue_.begin();
@@ -519,12 +678,13 @@ void Env::drive_desc() {
         ready = it->desc.ctx >= build_.num_ctx ||
                 (!model_.ctx_busy(it->desc.ctx) && ctx_free_cycle_[it->desc.ctx] < cycle_);
       }
-      ready = ready && !ns_quiet(it->desc.ns) && passed.count(it->desc.ctx) == 0;
+      ready = ready && passed.count(it->desc.ctx) == 0;
       if (!ready) passed.insert(it->desc.ctx);
       if (ready) {
         desc_current_ = *it;
         desc_queue_.erase(it);
         desc_valid_ = true;
+        desc_presented_ = cycle_;
         break;
       }
       if (!it->wait_free) break;
@@ -838,29 +998,8 @@ void Env::write_ns_staging(uint32_t ns, const sj::NsConfig& cfg) {
   wr(sj::reg::kNsLastHi, static_cast<uint32_t>(cfg.last >> 32));
 }
 
-// Intake reads the namespace entry well before the handshake, and a commit changes the entry
-// only when its checks end, so a descriptor that meets a command on its namespace may see
-// either state. For units without a tail both give the same egress counts and the exposure
-// rule judges the data. A failed descriptor holds no block, though, so with a tail the counts
-// differ, and we keep such descriptors off the port from before the command's write until the
-// command has finished.
-bool Env::ns_quiet(uint32_t ns) const {
-  if (ns >= build_.num_ns || !ns_known_[ns] || ns_cfg_[ns].unit_bytes % 16 == 0) return false;
-  return cycle_ <= ns_quiet_until_[ns];
-}
-
-void Env::quiet_ns(uint32_t ns) {
-  if (ns >= build_.num_ns) return;
-  ns_quiet_until_[ns] = UINT64_MAX;
-  const uint64_t start = cycle_;
-  auto waiting = [&] { return desc_valid_ && desc_current_.desc.ns == ns && ns_quiet(ns); };
-  while (waiting() && cycle_ - start < kWatchdogCycles) step();
-  check(!waiting(), format("descriptor for namespace %u still waiting before a command on it", ns));
-}
-
 uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   write_ns_staging(ns, cfg);
-  quiet_ns(ns);
   if (trace_) {
     std::printf("%" PRIu64 " commit ns %u unit_bytes %u first 0x%" PRIx64 " last 0x%" PRIx64
                 " rotate %u modulus %u shift %u base %u\n",
@@ -870,13 +1009,16 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
   wr(sj::reg::kNsCmd, 1);
   const uint64_t index = record_command(Command::Commit, ns);
   // The entry applies from the write, for descriptors taken in while the commit runs
-  if (((model_.read(sj::reg::kNsCmd).data >> 4) & 7) == sj::kCommitOk && ns < build_.num_ns) {
+  const bool changed =
+      ((model_.read(sj::reg::kNsCmd).data >> 4) & 7) == sj::kCommitOk && ns < build_.num_ns;
+  if (changed) {
     ns_cfg_[ns] = cfg;
     ns_known_[ns] = true;
+    ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, true, cfg});
   }
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
   command_done(index);
-  if (ns < build_.num_ns) ns_quiet_until_[ns] = cycle_;
+  if (changed) ns_history_[ns].back().done = commands_[index].done;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
@@ -888,12 +1030,16 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
 
 uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
   wr(sj::reg::kNsSel, ns);
-  quiet_ns(ns);
   wr(sj::reg::kNsCmd, 2);
   const uint64_t index = record_command(Command::Disable, ns);
+  const bool changed =
+      ((model_.read(sj::reg::kNsCmd).data >> 4) & 7) == sj::kCommitOk && ns < build_.num_ns;
+  if (changed) {
+    ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, false, ns_cfg_[ns]});
+  }
   poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace disable");
   command_done(index);
-  if (ns < build_.num_ns) ns_quiet_until_[ns] = cycle_;
+  if (changed) ns_history_[ns].back().done = commands_[index].done;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
@@ -1157,17 +1303,24 @@ uint64_t Env::record_command(Command::Kind kind, uint32_t target) {
 void Env::command_done(uint64_t index) { commands_.at(index).done = cycle_ - 1; }
 
 void Env::open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOutcome& outcome) {
-  (void)outcome;
   IoTrack& io = tracks_[ctx];
   io = IoTrack{};
   io.active = true;
   io.desc = desc;
+  io.presented = desc_presented_;
   io.accepted = cycle_;
+  stats_.longest_desc_wait = std::max(stats_.longest_desc_wait, io.accepted - io.presented);
   if (desc.ns >= build_.num_ns || !ns_known_[desc.ns]) return;
   io.cfg_known = true;
   io.cfg = ns_cfg_[desc.ns];
+  follow_outcomes(ctx, io, outcome);
+  resolve_units(io);
+}
 
-  // Slot of every unit the I/O touches, from the entry it was accepted under
+// Slot of every unit the I/O touches, from the entry it was accepted under
+void Env::resolve_units(IoTrack& io) {
+  const sj::Descriptor& desc = io.desc;
+  io.unit_slots.clear();
   const uint64_t unit_bytes = io.cfg.unit_bytes;
   const uint64_t first_len = unit_bytes - std::min<uint64_t>(unit_bytes, 16ull * desc.block);
   uint64_t units = 1;
@@ -1183,6 +1336,129 @@ void Env::open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOut
     }
     io.unit_slots.push_back(slot < build_.num_slots ? static_cast<uint32_t>(slot) : UINT32_MAX);
   }
+}
+
+// The checks start somewhere between the cycle the descriptor was first presented and its
+// handshake, and a disable or commit changes the entry somewhere between its write and the read
+// that showed it done, so the checks may have seen every entry that held in that span. A
+// disabled entry, or one the descriptor breaks, gives a failed descriptor that holds no block.
+// When the entries give different egress byte counts the scoreboard follows each outcome until
+// the egress shows which one it was.
+void Env::follow_outcomes(uint32_t ctx, IoTrack& io, const sj::DescOutcome& outcome) {
+  const sj::Descriptor& d = io.desc;
+  const std::vector<NsChange>& history = ns_history_[d.ns];
+  bool met = false;
+  bool two_scopes = false;
+  std::vector<IoOutcome> outcomes;
+  auto add = [&](bool stealing, bool run, const sj::NsConfig& cfg, uint32_t code) {
+    IoOutcome* same = nullptr;
+    for (IoOutcome& o : outcomes) {
+      if (o.stealing == stealing && (!stealing || o.cfg.unit_bytes == cfg.unit_bytes)) same = &o;
+    }
+    if (same == nullptr) {
+      outcomes.emplace_back();
+      same = &outcomes.back();
+      same->stealing = stealing;
+    }
+    if (!run) {
+      same->may_fail = true;
+      same->codes.insert(code);
+      return;
+    }
+    if (same->may_run && (same->cfg.cfg_word() != cfg.cfg_word() ||
+                          same->cfg.unit_bytes != cfg.unit_bytes ||
+                          same->cfg.first != cfg.first || same->cfg.last != cfg.last)) {
+      two_scopes = true;
+    }
+    same->may_run = true;
+    same->cfg = cfg;
+  };
+  // Entry i + 1 follows change i; entry 0 is the disabled entry after reset
+  for (size_t i = history.size() + 1; i-- > 0;) {
+    const uint64_t from = i == 0 ? 0 : history[i - 1].write;
+    const uint64_t until = i == history.size() ? UINT64_MAX : history[i].done;
+    if (until < io.presented) break;
+    if (i < history.size() && history[i].write <= io.accepted) met = true;
+    if (from > io.accepted) continue;
+    if (i == 0 || !history[i - 1].enable) {
+      add(false, false, sj::NsConfig{}, sj::kErrNsDisabled);
+      continue;
+    }
+    const sj::NsConfig& cfg = history[i - 1].cfg;
+    uint32_t code = sj::Model::entry_code(d, cfg.unit_bytes, cfg.first, cfg.last);
+    if (code == sj::kErrNone && d.block != 0 && !model_.jump_built) code = sj::kErrJumpMissing;
+    add(code == sj::kErrNone && cfg.unit_bytes % 16 != 0, code == sj::kErrNone, cfg, code);
+  }
+  if (met && io.cfg.unit_bytes % 16 != 0) stats_.tailed_met++;
+  if (outcomes.size() < 2) return;
+  if (two_scopes) {
+    fail(format("test setup: a descriptor for context %u may have run under two namespace "
+                "entries with the same byte counts, which the scoreboard cannot tell apart",
+                ctx));
+  }
+
+  // The model took one of these at the handshake
+  const bool model_steals = outcome.fail_code == sj::kErrNone && io.cfg.unit_bytes % 16 != 0;
+  io.model_outcome = SIZE_MAX;
+  for (size_t k = 0; k < outcomes.size(); k++) {
+    const IoOutcome& o = outcomes[k];
+    if (o.stealing == model_steals && (!model_steals || o.cfg.unit_bytes == io.cfg.unit_bytes)) {
+      io.model_outcome = k;
+    }
+  }
+  if (io.model_outcome == SIZE_MAX) {
+    fail(format("testbench: the model's outcome for context %u is not among those the "
+                "namespace history allows",
+                ctx));
+  }
+  for (const IoOutcome& o : outcomes) {
+    if (o.may_run) {
+      io.cfg = o.cfg;
+      break;
+    }
+  }
+  io.outcomes = std::move(outcomes);
+  io.exposed = true;
+  stats_.exposed_ios++;
+  stats_.two_outcomes++;
+  choices_[d.dir].insert(ctx);
+}
+
+// Bytes of the I/O whose output is complete once its first in_bytes have come in
+uint64_t Env::completed_bytes(const IoTrack& io, const IoOutcome& outcome,
+                              uint64_t in_bytes) const {
+  if (in_bytes >= io.desc.bytes) return io.desc.bytes;
+  if (!outcome.stealing) return in_bytes / 16 * 16;
+  // A held block completes with its tail
+  const uint64_t unit_bytes = outcome.cfg.unit_bytes;
+  const uint64_t held = (unit_bytes / 16 - 1) * 16;
+  const uint64_t start = 16ull * io.desc.block;
+  const uint64_t position = start + in_bytes;
+  const uint64_t unit = position / unit_bytes;
+  const uint64_t within = position % unit_bytes;
+  const uint64_t done = within >= held ? held : within / 16 * 16;
+  return unit * unit_bytes + done - start;
+}
+
+// The model's own count checks the accounting above on every chunk
+void Env::add_choice_chunk(IoTrack& io, uint32_t in_bytes, const sj::ExpectedChunk& expected) {
+  const uint64_t after = io.in.size();
+  const uint64_t before = after - in_bytes;
+  OutChunk chunk;
+  chunk.serial = expected.serial;
+  chunk.last = after == io.desc.bytes;
+  for (const IoOutcome& o : io.outcomes) {
+    chunk.bytes.push_back(
+        static_cast<uint32_t>(completed_bytes(io, o, after) - completed_bytes(io, o, before)));
+  }
+  if (chunk.bytes[io.model_outcome] != expected.bytes || chunk.last != expected.io_end) {
+    mismatch(format("testbench: %s ctx %u chunk %" PRIu64 " gives %u egress bytes%s under the "
+                    "model's outcome, the model expects %u%s",
+                    dir_name(io.desc.dir), expected.ctx, expected.serial,
+                    chunk.bytes[io.model_outcome], chunk.last ? " with io_end" : "",
+                    expected.bytes, expected.io_end ? " with io_end" : ""));
+  }
+  io.chunks.push_back(std::move(chunk));
 }
 
 // An I/O accepted under a namespace the testbench never committed fails at its descriptor
@@ -1203,7 +1479,10 @@ void Env::update_exposure(IoTrack& io) {
   for (size_t i = commands_.size(); i-- > 0;) {
     const Command& command = commands_[i];
     if (command.write + kCommandSpan < io.accepted) break;
-    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted) continue;
+    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted &&
+        command.done < io.presented) {
+      continue;
+    }
     if (relevant(io, command)) {
       io.exposed = true;
       stats_.exposed_ios++;
@@ -1217,7 +1496,11 @@ void Env::close_track(uint32_t ctx) {
   if (io.exposed) {
     bool failed = false;
     std::set<uint32_t> codes;
-    check_exposed(ctx, io, failed, codes);
+    if (io.outcomes.empty()) {
+      check_exposed(ctx, io, failed, codes);
+    } else {
+      judge_outcomes(ctx, io, failed, codes);
+    }
     std::set<uint32_t> before = ctx_codes_[ctx];
     if (before.empty()) before.insert(io.cleared ? 0 : io.code_before);
     std::set<uint32_t> after;
@@ -1242,6 +1525,71 @@ void Env::close_track(uint32_t ctx) {
     }
   }
   io = IoTrack{};
+}
+
+// An I/O with two outcomes after its io_end. A failed descriptor leaves every byte as zeros
+// with the error flag. A running I/O is judged by the command rule under the entry it ran
+// with, and when it failed from its first piece it looks like a failed descriptor, so
+// then both codes are allowed.
+void Env::judge_outcomes(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes) {
+  const sj::Descriptor& d = io.desc;
+  const std::string who = format("%s ctx %u I/O accepted at cycle %" PRIu64 " (presented at %" PRIu64
+                                 ", two outcomes)",
+                                 dir_name(d.dir), ctx, io.accepted, io.presented);
+  bool may_fail = false;
+  std::set<uint32_t> fail_codes;
+  const IoOutcome* run = nullptr;
+  size_t alive = 0;
+  for (const IoOutcome& o : io.outcomes) {
+    if (!o.alive) continue;
+    alive++;
+    if (o.may_fail) {
+      may_fail = true;
+      fail_codes.insert(o.codes.begin(), o.codes.end());
+    }
+    if (o.may_run) {
+      if (run != nullptr) {
+        fail(who + ": runs under two unit sizes fit every beat, which the scoreboard cannot "
+                   "judge");
+      }
+      run = &o;
+    }
+  }
+  bool all_failed = io.out.size() == d.bytes;
+  for (size_t i = 0; i < io.out.size() && all_failed; i++) {
+    if (io.out[i] != 0 || io.out_error[i] == 0) all_failed = false;
+  }
+  if (alive == 1) stats_.two_decided_by_count++;
+
+  if (run != nullptr) {
+    if (run->cfg.cfg_word() != io.cfg.cfg_word() || run->cfg.unit_bytes != io.cfg.unit_bytes ||
+        run->cfg.first != io.cfg.first || run->cfg.last != io.cfg.last) {
+      io.cfg = run->cfg;
+      resolve_units(io);
+    }
+  }
+  if (may_fail && all_failed) {
+    failed = true;
+    codes = fail_codes;
+    if (run != nullptr) {
+      stats_.two_either++;
+      bool run_failed = false;
+      std::set<uint32_t> run_codes;
+      check_exposed(ctx, io, run_failed, run_codes);
+      codes.insert(run_codes.begin(), run_codes.end());
+    } else {
+      stats_.two_failed++;
+      stats_.failed_ios++;
+    }
+    return;
+  }
+  if (run == nullptr) {
+    mismatch(who + ": its egress byte counts are those of a failed descriptor, but not every "
+                   "byte left as zero with the error flag");
+    return;
+  }
+  stats_.two_ran++;
+  check_exposed(ctx, io, failed, codes);
 }
 
 void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes) {
@@ -1460,7 +1808,10 @@ void Env::check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32
   bool ns_command = false;
   for (const Command& command : commands_) {
     if (command.write > p.out_cycle) continue;
-    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted) continue;
+    if (command.done != UINT64_MAX && command.done + kExposeMargin < io.accepted &&
+        command.done < io.presented) {
+      continue;
+    }
     if ((command.kind == Command::Load || command.kind == Command::Zeroize) &&
         command.target == slot) {
       slot_command = true;

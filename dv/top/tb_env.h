@@ -114,6 +114,16 @@ struct TrafficStats {
   uint64_t good_after_zeroize = 0;        // correct pieces of a slot leaving after its zeroize
   uint64_t certain_fail_pieces = 0;       // failed pieces that had to fail by timing
   std::map<uint64_t, uint64_t> good_after_zeroize_at;  // by the write cycle of the zeroize
+  // Descriptors of a namespace with tails whose checks overlapped a disable or commit of it
+  uint64_t tailed_met = 0;
+  // Descriptors that may have failed or run with different egress byte counts, and how each
+  // turned out: failed, ran, or either one fits every beat
+  uint64_t two_outcomes = 0;
+  uint64_t two_failed = 0;
+  uint64_t two_ran = 0;
+  uint64_t two_either = 0;
+  uint64_t two_decided_by_count = 0;
+  uint64_t longest_desc_wait = 0;  // cycles from desc_valid to the handshake
 };
 
 // Cycle stamps of one chunk for the latency measurement
@@ -180,8 +190,6 @@ class Env {
   void finish_zeroize(uint32_t slot);
   uint32_t commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect = sj::kCommitOk);
   uint32_t disable_ns(uint32_t ns, uint32_t expect = sj::kCommitOk);
-  bool ns_quiet(uint32_t ns) const;
-  void quiet_ns(uint32_t ns);
   void write_ns_staging(uint32_t ns, const sj::NsConfig& cfg);
   void check_status_regs();
   void check_ctx_state(uint32_t ctx);
@@ -228,6 +236,9 @@ class Env {
   uint64_t ingress_stalled(int dir) const { return ingress_stalled_[dir]; }
   uint64_t ingress_beats(int dir) const { return ingress_beats_[dir]; }
   size_t ingress_queued(int dir) const { return ingress_[dir].queue.size(); }
+  // The descriptor on the port, while it waits for its handshake, and its first cycle there
+  const sj::Descriptor* desc_on_port() const { return desc_valid_ ? &desc_current_.desc : nullptr; }
+  uint64_t desc_presented() const { return desc_presented_; }
   uint64_t desc_accept_cycle(int64_t id) const;
   uint64_t first_beat_cycle(int64_t id) const;
   uint64_t io_end_cycle(uint32_t ctx) const;
@@ -255,6 +266,12 @@ class Env {
     bool ready = false;
     int burst_left = 0;
     bool burst_on = true;
+    // Chunk in progress of an I/O with two outcomes, and its chunk index under each outcome
+    bool open_choice = false;
+    uint32_t choice_ctx = 0;
+    uint32_t choice_bytes = 0;
+    bool choice_io_end = false;
+    std::vector<size_t> choice_chunk;
   };
 
   void drive_ingress(int dir);
@@ -268,6 +285,31 @@ class Env {
   void check_reset_outputs();
   void clear_agents();
 
+  // One way a descriptor may have gone when its checks met a namespace command. Outcomes with
+  // the same egress byte counts are merged: a failed descriptor or a unit size that is a whole
+  // number of blocks counts flat 16-byte pieces, a unit with a tail holds its held block.
+  struct IoOutcome {
+    bool alive = true;
+    bool stealing = false;
+    bool may_fail = false;
+    std::set<uint32_t> codes;
+    bool may_run = false;
+    sj::NsConfig cfg;
+    size_t next = 0;  // first chunk not yet seen on egress
+  };
+  struct OutChunk {
+    uint64_t serial = 0;
+    bool last = false;
+    std::vector<uint32_t> bytes;  // egress bytes under each outcome
+  };
+  // A namespace entry from a disable or commit, with the cycles of its write and done read
+  struct NsChange {
+    uint64_t write = 0;
+    uint64_t done = UINT64_MAX;
+    bool enable = false;
+    sj::NsConfig cfg;
+  };
+
   // Every accepted I/O, kept until its io_end beat for the command rule
   struct IoTrack {
     bool active = false;
@@ -276,6 +318,7 @@ class Env {
     bool cleared = false;
     sj::Descriptor desc;
     sj::NsConfig cfg;
+    uint64_t presented = 0;
     uint64_t accepted = 0;
     uint32_t code_before = 0;
     std::vector<uint32_t> unit_slots;
@@ -285,8 +328,20 @@ class Env {
     std::vector<uint64_t> out_cycle;
     std::vector<uint64_t> out_beat;
     std::vector<uint8_t> out_error;
+    std::vector<IoOutcome> outcomes;  // empty unless the descriptor has two outcomes
+    size_t model_outcome = 0;
+    std::vector<OutChunk> chunks;
   };
   void open_track(uint32_t ctx, const sj::Descriptor& desc, const sj::DescOutcome& outcome);
+  void resolve_units(IoTrack& io);
+  void follow_outcomes(uint32_t ctx, IoTrack& io, const sj::DescOutcome& outcome);
+  uint64_t completed_bytes(const IoTrack& io, const IoOutcome& outcome, uint64_t in_bytes) const;
+  void add_choice_chunk(IoTrack& io, uint32_t in_bytes, const sj::ExpectedChunk& expected);
+  bool start_choice_chunk(int dir, uint32_t ctx, uint32_t bytes, bool io_end);
+  void sample_choice_beat(int dir, uint32_t ctx, uint32_t bytes, bool last, bool error,
+                          bool io_end, const Bytes& data);
+  void settle_before(int dir, uint32_t ctx, uint64_t serial);
+  void judge_outcomes(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes);
   bool relevant(const IoTrack& io, const Command& command) const;
   void update_exposure(IoTrack& io);
   void close_track(uint32_t ctx);
@@ -310,6 +365,7 @@ class Env {
   std::deque<DescTx> desc_queue_;
   bool desc_valid_ = false;
   DescTx desc_current_;
+  uint64_t desc_presented_ = 0;
   int64_t next_desc_id_ = 0;
   std::map<int64_t, uint64_t> desc_accepted_;
   std::map<int64_t, sj::DescOutcome> desc_outcomes_;
@@ -342,8 +398,9 @@ class Env {
   std::vector<std::vector<SlotKey>> slot_keys_;
   std::vector<bool> ns_known_;
   std::vector<sj::NsConfig> ns_cfg_;
-  // Descriptors of a namespace whose units have a tail wait while a command on it runs
-  std::vector<uint64_t> ns_quiet_until_;
+  std::vector<std::vector<NsChange>> ns_history_;
+  // Contexts of each direction whose I/O has two outcomes
+  std::set<uint32_t> choices_[2];
   // Codes the design may hold per context; empty while the model's code is exact
   std::vector<std::set<uint32_t>> ctx_codes_;
   TrafficStats stats_;
