@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdlib>
+#include <functional>
 
 #include "tb_env.h"
 
@@ -18,6 +19,15 @@ uint64_t plusarg(Env& env, const char* name, uint64_t fallback) {
   const char* arg = env.context().commandArgsPlusMatch(match.c_str());
   if (arg == nullptr || arg[0] == '\0') return fallback;
   return std::strtoull(arg + match.size() + 1, nullptr, 0);
+}
+
+// Runs until the condition holds or the limit passes
+bool wait_for(Env& env, const std::function<bool()>& condition, uint64_t limit) {
+  for (uint64_t i = 0; i < limit; i++) {
+    if (condition()) return true;
+    env.step();
+  }
+  return condition();
 }
 
 struct SoakNs {
@@ -144,13 +154,16 @@ void soak(Env& env, uint64_t default_cycles) {
 
   std::vector<bool> spare_loaded(kSpareCount, false);
   uint64_t counts[5] = {};
+  uint64_t meet_tries = 0;
   shuffle_flow();
   post_batch();
   const uint64_t start = env.cycle();
   while (env.cycle() - start < cycles) {
     env.run(env.rand_range(50, 3000));
     if (env.ingress_queued(kEnc) + env.ingress_queued(kDec) < 64) post_batch();
-    const int action = static_cast<int>(env.rand_range(0, 4));
+    // Namespace toggles are drawn twice as often as the other actions
+    int action = static_cast<int>(env.rand_range(0, 5));
+    if (action == 5) action = 1;
     counts[action]++;
     switch (action) {
       case 0: {
@@ -163,9 +176,29 @@ void soak(Env& env, uint64_t default_cycles) {
         break;
       }
       case 1: {
+        // Most toggles are written soon after a descriptor of a namespace with tails reaches
+        // the port, and most commits soon after one of the toggled namespace does, so that
+        // the descriptor checks meet the command
         uint32_t ns = static_cast<uint32_t>(env.rand_range(0, kNamespaces - 1));
+        auto fresh = [&env](const std::function<bool(uint32_t)>& want) {
+          const sj::Descriptor* d = env.desc_on_port();
+          return d != nullptr && env.desc_presented() + 1 >= env.cycle() && want(d->ns);
+        };
+        auto tailed = [&](uint32_t n) {
+          return n < kNamespaces && spaces[n].cfg.unit_bytes % 16 != 0;
+        };
+        if (tails && env.chance(75) && wait_for(env, [&] { return fresh(tailed); }, 2000)) {
+          ns = env.desc_on_port()->ns;
+          env.run(env.rand_range(0, 32));
+          meet_tries++;
+        }
         env.disable_ns(ns);
         env.run(env.rand_range(0, 500));
+        if (tails && tailed(ns) && env.chance(75) &&
+            wait_for(env, [&] { return fresh([ns](uint32_t n) { return n == ns; }); }, 2000)) {
+          env.run(env.rand_range(0, 16));
+          meet_tries++;
+        }
         env.commit_ns(ns, spaces[ns].cfg);
         break;
       }
@@ -199,7 +232,7 @@ void soak(Env& env, uint64_t default_cycles) {
   env.drain(20000000);
 
   const TrafficStats& s = env.stats();
-  char line[300];
+  char line[400];
   std::snprintf(line, sizeof(line),
                 "%" PRIu64 " cycles, %" PRIu64 " enc and %" PRIu64 " dec beats out; commands: %" PRIu64
                 " zeroize and reload, %" PRIu64 " namespace toggles, %" PRIu64
@@ -211,6 +244,15 @@ void soak(Env& env, uint64_t default_cycles) {
                 "%" PRIu64 " I/Os met a command, %" PRIu64 " of them failed; %" PRIu64
                 " correct and %" PRIu64 " failed pieces; units under a reloaded key %" PRIu64,
                 s.exposed_ios, s.failed_ios, s.good_pieces, s.failed_pieces, s.units_new_key);
+  env.note(line);
+  std::snprintf(line, sizeof(line),
+                "%" PRIu64 " commands timed against a descriptor on the port; "
+                "%" PRIu64 " descriptors of a namespace with tails met a disable or commit of it; "
+                "%" PRIu64 " descriptors had two outcomes: %" PRIu64 " failed, %" PRIu64
+                " ran, %" PRIu64 " fit both (%" PRIu64
+                " decided by byte counts); longest descriptor wait %" PRIu64 " cycles",
+                meet_tries, s.tailed_met, s.two_outcomes, s.two_failed, s.two_ran, s.two_either,
+                s.two_decided_by_count, s.longest_desc_wait);
   env.note(line);
   env.check_ctx_codes();
   env.check_status_regs();
