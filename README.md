@@ -121,11 +121,12 @@ costs its direction about one cipher latency of idle slots.
   contexts and 2 slots did not finish (no counterexample up to cycle 41,
   while a whole I/O needs about 80 cycles). `formal` is not part of
   `make ci`. `doc/formal.rst` has the details.
-- The soak tests keep descriptors of a namespace whose units have a tail off
-  the port while a commit or disable of that namespace runs. Such a
-  descriptor may fail (code 1, no block held) or run, depending on when its
-  checks started, and the scoreboard does not follow both byte counts, so
-  that meeting is not covered at the top level.
+- A descriptor whose checks meet a disable or commit of its namespace may
+  fail (code 1, no block held) or run, and the scoreboard follows both byte
+  counts until the egress tells them apart. It cannot follow an overrun or a
+  framing fault on such an I/O, nor two entries with the same byte counts but
+  different key scopes, and stops with a test-setup failure when a test sends
+  one. No test does so today.
 - `.ci/run` has not been timed on two cores. Its CPU time of 9,136 s
   puts a two-core run at about 80 minutes if both cores stay busy, which is
   inside the two-hour limit but not by a wide margin. Most of it is the
