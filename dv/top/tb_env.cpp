@@ -617,8 +617,9 @@ void Env::sample_choice_beat(int dir, uint32_t ctx, uint32_t bytes, bool last, b
   IoTrack& io = tracks_[eg.choice_ctx];
   const size_t k = eg.beat;
   const size_t beats = (eg.choice_bytes + kBeatBytes - 1) / kBeatBytes;
-  const std::string where = format("%s egress ctx %u beat %zu of %zu (descriptor with two outcomes)",
-                                   dir_name(dir), eg.choice_ctx, k, beats);
+  const std::string where =
+      format("%s egress ctx %u beat %zu of %zu (descriptor with two outcomes)", dir_name(dir),
+             eg.choice_ctx, k, beats);
   auto differs = [&](const char* field, uint64_t expected, uint64_t seen) {
     mismatch(where + format(": %s expected %" PRIu64 " seen %" PRIu64, field, expected, seen));
   };
@@ -1533,9 +1534,10 @@ void Env::close_track(uint32_t ctx) {
 // then both codes are allowed.
 void Env::judge_outcomes(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes) {
   const sj::Descriptor& d = io.desc;
-  const std::string who = format("%s ctx %u I/O accepted at cycle %" PRIu64 " (presented at %" PRIu64
-                                 ", two outcomes)",
-                                 dir_name(d.dir), ctx, io.accepted, io.presented);
+  const std::string who =
+      format("%s ctx %u I/O accepted at cycle %" PRIu64 " (presented at %" PRIu64
+             ", two outcomes)",
+             dir_name(d.dir), ctx, io.accepted, io.presented);
   bool may_fail = false;
   std::set<uint32_t> fail_codes;
   const IoOutcome* run = nullptr;

@@ -13,6 +13,8 @@ constexpr uint32_t kNamespaces = 4;
 constexpr uint32_t kSlotsPerNs = 4;
 constexpr uint32_t kSpareFirst = 16;
 constexpr uint32_t kSpareCount = 8;
+// Descriptors come in bursts as each batch starts, so a toggle may wait this long for one
+constexpr uint64_t kMeetWait = 20000;
 
 uint64_t plusarg(Env& env, const char* name, uint64_t fallback) {
   std::string match = std::string(name) + "=";
@@ -187,15 +189,17 @@ void soak(Env& env, uint64_t default_cycles) {
         auto tailed = [&](uint32_t n) {
           return n < kNamespaces && spaces[n].cfg.unit_bytes % 16 != 0;
         };
-        if (tails && env.chance(75) && wait_for(env, [&] { return fresh(tailed); }, 2000)) {
+        if (tails && env.chance(75) &&
+            wait_for(env, [&] { return fresh(tailed); }, kMeetWait)) {
           ns = env.desc_on_port()->ns;
           env.run(env.rand_range(0, 32));
           meet_tries++;
         }
         env.disable_ns(ns);
         env.run(env.rand_range(0, 500));
+        auto same = [ns](uint32_t n) { return n == ns; };
         if (tails && tailed(ns) && env.chance(75) &&
-            wait_for(env, [&] { return fresh([ns](uint32_t n) { return n == ns; }); }, 2000)) {
+            wait_for(env, [&] { return fresh(same); }, kMeetWait)) {
           env.run(env.rand_range(0, 16));
           meet_tries++;
         }
