@@ -51,6 +51,7 @@ void zeroize_phase(Env& env, Ready ready, const char* label) {
   for (int round = 0; round < rounds; round++) {
     const int which = round % 2;
     env.wr(sj::reg::kIrqStatus, sj::kIrqZeroDone);
+    env.run(1);  // irq follows IRQ_STATUS one cycle later
     env.check(env.top().irq == 0, "irq low before the zeroize");
     const uint64_t beats = env.egress_beats(kEnc) + env.egress_beats(kDec);
     ZeroizeTiming t = env.zeroize_timed(slots[which]);
