@@ -102,6 +102,19 @@ in stream order, where a piece is a block or a whole stealing pair:
   12 or 1 when it can come from a namespace command, and the code held
   before the I/O when there was one.
 
+A descriptor whose checks can meet a disable or commit of its namespace
+has two possible outcomes. Its checks start between the cycle it first
+appears on the port and its handshake, and the command changes the entry
+between its write and the read that showed it done, so every entry that
+could have held in that span counts. A disabled or broken entry gives a
+failed descriptor that holds no block, and an entry with a tail gives a
+running I/O that follows the stealing rule. Where the two give different
+byte counts, each ingress chunk gets one count per outcome, and an outcome
+is dropped as soon as an egress chunk, its ``io_end`` or the chunk order
+does not fit it. An egress chunk that fits neither fails the test. A failed
+descriptor must leave every byte as zeros with the error flag and code 1.
+The soak tests send such descriptors and print how many met a command.
+
 An I/O that no command reaches is compared exactly with the model, as
 before, so commands on other slots and namespaces, register reads and error
 clears must leave it untouched. After an exposed I/O the testbench sets the
@@ -112,7 +125,7 @@ The zeroize tests measure the acknowledgement from the cycle of the
 zeroize-done interrupt enabled, and check that no ``ZERO_STATUS`` read more
 than 96 cycles after the write shows busy.
 On the small build every zeroize in ``zeroize_in_flight`` was acknowledged
-38 cycles after the write, with egress always ready and with random
+at most 41 cycles after the write, with egress always ready and with random
 backpressure, and correct pieces of the zeroized slot left egress after
 every write.
 
@@ -337,8 +350,15 @@ Assertions
    * - ``*_out_tail_zero``
      - bytes past the end of the last beat are zero
    * - ``*_out_error_zero``
-     - the last block of a beat with the error flag is zero, so a failed
-       piece never carries plaintext
+     - every later beat of a chunk after a beat with the error flag carries
+       the flag and is zero
+   * - ``first_error_zero`` (``sj_top_fail_chk``)
+     - the first beat of a chunk with the error flag is zero from the start
+       of its last piece, or whole once an earlier chunk of the I/O failed,
+       with the piece layout followed from the descriptor and the namespace
+       commits seen on APB
+   * - ``failed_io_flagged`` (``sj_top_fail_chk``)
+     - every chunk of an I/O after a failed one carries the error flag
 
 Model assumptions
 -----------------

@@ -137,8 +137,8 @@ module sj_ctx
   logic sel_in_range;
   logic [IndexW-1:0] sel_index;
 
-  assign sel_in_range = 32'(reg_ctx_sel) < NumCtx;
-  assign sel_index    = reg_ctx_sel[IndexW-1:0];
+  assign sel_in_range    = 32'(reg_ctx_sel) < NumCtx;
+  assign sel_index       = reg_ctx_sel[IndexW-1:0];
 
   // The status leaves from flops, so no register-file input reaches an output
   // in the same cycle. It trails the selection by one cycle, which an APB read
