@@ -140,6 +140,12 @@ costs its direction about one cipher latency of idle slots.
   context still had stray chunks leaving at its handshake, or that received
   a chunk with a bad byte count. There only the top byte of the beat, or on
   a chunk's last beat its last 16 bytes, is checked.
+- `top-large-zeroize_in_flight` fails on its stimulus check and is listed
+  in `dv/known_issues.txt`. Since the planner's tweak request moved behind a
+  skid buffer, the fifth zeroize of its always-ready phase finds no correct
+  piece of the slot leaving after the write, so that zeroize met no block
+  of its slot in flight. Its data, error and acknowledgement checks pass
+  (41 cycles against 96). The stimulus has not been retimed.
 - The key-clearing scan (`top-small_public-key_clear`) runs on the small
   build only.
 - `rtl/ctx/sj_planner.sv` has 696 lines of logic (839 in all), above the
@@ -169,7 +175,9 @@ make ci
 
 `make ci` runs `lint` (Verilator -Wall and slang on both builds), `elab`
 (Yosys reads both builds and fails on a latch, a combinational loop, an
-undriven or a multiply driven net), `mutants-check` (every row of the
+undriven or a multiply driven net, and `syn/port_paths.py` fails on any
+path from an input port of `sj_top` to an output port that passes no flop),
+`mutants-check` (every row of the
 mutant table still finds its old text on its line), `coverage` and
 `mutants`. `coverage` builds every unit testbench and the top-level builds
 once, with line and user coverage, and runs the 16 unit tests and the 59
@@ -177,14 +185,16 @@ top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test or when lines or branches of `rtl/` fall below 90%.
 `mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv` to a
-copy of the design and rebuilds only the testbench its test needs. `make
+copy of the design and rebuilds only the testbench its test needs, built
+like the coverage run so that the compiler cache (`ccache`, when installed)
+serves every file the change does not touch. `make
 test` runs the same tests on builds without coverage, `make soak` runs the
 random soak test on more seeds for longer, and `make formal` runs the
 SymbiYosys proofs in `formal/`.
 
 The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, and
 OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
-and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
+(with `ccache`) and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
 Verilator's `_Slow` files (constructors and initial values) are compiled at
 -O0 and the rest at -O1 (`COPT`), which roughly halves a top-level build
 without slowing the tests.
