@@ -350,6 +350,13 @@ macros, the small build 504,182 cells and 79,141 um2 with 48 macros. These
 figures come from ``syn/synth.tcl`` and ``syn/sta.tcl``, the scripts of
 ``make synth``, run for the two builds side by side.
 
+These figures are from the RTL before the planner, repacker and ``irq``
+changes of review finding DR19. After those changes the small build was
+synthesized again with the same scripts: worst slack +91 ps, total
+negative slack 0, 503,170 cells and 48 macros, no memory over 4,096 bits.
+The large build's run was stopped unfinished to free memory for the
+layouts, so its figures in the table are not yet of the present RTL.
+
 The paths that failed in the run before, and their fixes in the RTL:
 
 .. list-table::
@@ -403,9 +410,10 @@ A run may take at most 40,000 cells, so three units are laid out in part.
   initial key). Note that a round's input budget of half a cycle is
   pessimistic for rounds 2 to 14, which are fed by the previous round's
   flops.
-* Egress in the large build is 59,217 cells, most of them in the flop
-  banks and read multiplexers of its buffer. It is laid out at the small
-  build's size (``sj_egress@small``, one lane, buffer in macros).
+* Egress is laid out at the small build's size (``sj_egress@small``, one
+  lane, buffer in macros). In the large build it is about 23,500 cells a
+  direction in ``make synth``, within one run, but it has not been laid out
+  at that size.
 * The whole of ``sj_top`` is synthesized and timed only.
 
 .. list-table::
@@ -464,38 +472,99 @@ A run may take at most 40,000 cells, so three units are laid out in part.
 
 The slacks are the worst of all paths at that corner, including the
 recovery and removal checks of the reset pins, and are measured on the
-final database with parasitics extracted by OpenRCX. The AES rounds,
-egress and ingress meet the sign-off rules: every net routed, no router DRC
-violation, and no negative setup or hold slack at either corner. The rounds
-and egress were laid out before the minimum input delay was raised from
-30 ps to 100 ps, which only made their hold checks harder, and egress also
-had ``rst_n`` driven by a ``BUFx2``.
+final database with parasitics extracted by OpenRCX. These are the last
+complete layouts, made on an earlier RTL. They met the sign-off rules that
+``make pnr`` now enforces (every net routed, no router DRC violation, and
+no negative setup or hold slack at either corner, with a failure also when
+the router's DRC report is missing). The rounds and egress were laid out
+before the minimum input delay was raised from 30 ps to 100 ps, which only
+made their hold checks harder, and egress also had ``rst_n`` driven by a
+``BUFx2``.
 
-``sj_regs`` (large, 31,610 cells after synthesis) fails setup. After clock
-tree synthesis the worst slow-corner slack is -502 ps, with a total of
--19,081 ps, on ``paddr[3]`` to ``prdata[8]`` through 9 cells between the
-port buffers, the same kind of path as in ``make synth``. Hold was met at
-that point. The run was stopped there to give the machine to ingress, so
-it has no routing or fast-corner figures. The read data path must be
-registered in the RTL before this unit can pass, and until then ``make
-pnr`` ends with a failure.
+All six entries of the default list were laid out again on the present
+RTL, two or three cores each on a shared machine. The worst slow-corner
+setup slack at each stage, as the flow reports it:
 
-``sj_ctx`` (large) is in the default unit list as well. A first run, with
-the descriptor checks still in the cycle of arrival, synthesized to 30,842
-cells and 8,489 um2 of cell area. The core is 18,828 um2 at 45 %
-utilization. After detailed placement the worst slow-corner slack is
--625 ps, with a total of -3,116 ps, on ``reg_ctx_sel[0]`` to
-``ctx_reg_busy`` through 8 cells between the port buffers. That is a
-combinational path from an input port to an output port, which has no time
-under our budgets, so the status outputs to the register file must come
-from flops before this unit can pass. The run took about 75 minutes from
-synthesis to detailed placement with two cores on a loaded machine, 45 of
-them in global placement.
+.. list-table::
+   :header-rows: 1
 
-Both units have been changed in the RTL since these runs (the registered
-APB access in ``sj_regs``, the registered descriptor intake and context
-status in ``sj_ctx``) and have not been laid out again, so ``make pnr`` is
-not shown to pass for its default unit list.
+   * - Unit
+     - Cells after synthesis
+     - Floorplan (ps)
+     - Detailed placement (ps)
+     - After clock tree (ps)
+     - Routed
+   * - ``sj_aes_enc_round`` (round 1)
+     - 10,659
+     - -62.9
+     - -80.9
+     - 0
+     - not finished
+   * - ``sj_aes_dec_round`` (round 1)
+     - 10,281
+     - -102.5
+     - -128.9
+     - 0
+     - not finished
+   * - ``sj_egress`` (small)
+     - 9,569
+     - 0
+     - 0
+     - 0
+     - passes
+   * - ``sj_ingress``
+     - 18,891
+     - 0
+     - 0
+     - 0
+     - killed for memory
+   * - ``sj_regs``
+     - 31,822
+     - 0
+     - 0
+     - 0
+     - not finished
+   * - ``sj_ctx``
+     - 36,148
+     - 0
+     - -85.3
+     - -358.6
+     - stopped
+
+The egress run passes sign-off with 10,159 cells and 3 macros (2,211 um2):
+setup +383.4 ps and hold +22.0 ps at the slow corner, setup +629.8 ps and
+hold +3.3 ps at the fast corner, every net routed and no router DRC
+violation. Its final netlist passes the gate-level reset check below. The
+ingress run was killed by the kernel for lack of memory during detailed
+routing, with four other layouts, a synthesis and CI sharing 23 GB, and the
+``sj_ctx`` run was stopped after clock tree synthesis to make room, since it
+cannot pass. The rounds and ``sj_regs`` had not finished detailed routing
+when this was written.
+
+Once the clock tree is built, a path from a flop to an output port also
+carries the launch clock's insertion delay, 250 to 400 ps in these units,
+while the output budget still ends at half the cycle of the ideal clock.
+So a unit's flop-to-output logic has to fit in roughly 450 to 600 ps,
+which ``make synth`` with its ideal clocks does not show. The runs before
+these found three such paths and one combinational input-to-output path,
+now fixed in the RTL:
+
+* ``irq`` in ``sj_regs`` (-53 ps after the clock tree) was the OR over the
+  pending context errors, and now leaves a flop one cycle later.
+* ``ing_ctx_seg_ready`` in ``sj_ingress`` (-32 ps) came from the
+  repacker's take logic, and is now the empty flag of a next-segment
+  register.
+* ``eg_ctx_hdr_ready`` reached ``ctx_ing_seg_valid`` through the planner
+  (-173 ps at floorplan), and ``ctx_twk_req_valid`` left 882 ps after a
+  flop. ``sj_ctx`` now offers the segment from flops and ``sj_top`` passes
+  it in the cycle its header is taken, and the tweak request leaves a skid
+  buffer (review finding DR19).
+
+``sj_ctx`` still fails after the clock tree, by -358.6 ps (total -678.7
+ps), on ``ctx_ing_hdr_ready``, which the planner derives from its read and
+hold stages through about 14 levels of logic. That ready has to come from a
+flop before ``sj_ctx`` can pass, and until then ``make pnr`` fails for its
+default unit list.
 
 Gate-level reset check
 ----------------------

@@ -435,5 +435,5 @@ table's default arm, and an elaboration-time function of the scope resolver.
      - 517 of 517 (100%)
      - 684 of 684 (100%)
 
-These figures were measured by ``make coverage`` on two cores. A cold run
-takes about 15 minutes, most of it building the models.
+These figures were measured by ``make coverage``. A whole ``.ci/run`` on
+two cores takes about 49 minutes, most of it building the models.

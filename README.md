@@ -92,16 +92,16 @@ sending its remaining bytes, or by a reset.
 
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
-| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.9%, dec 100.0% | enc 94.6%, dec 94.2% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
-| throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 99.1%, dec 99.2% | `make test` (`top-large-throughput_large_4k`) |
+| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.9%, dec 100.0% | enc 100.0%, dec 99.4% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
+| throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 100.0%, dec 100.0% | `make test` (`top-large-throughput_large_4k`) |
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
-| zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 40 | 40 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +42 ps, 504,182 cells | +86 ps, 1,108,882 cells | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 in every round it ran (the test fails its stimulus check, see the known issues) | `make test` (`top-*-zeroize_in_flight`) |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,170 cells | +86 ps, 1,108,882 cells, on the RTL before the review finding DR19 was fixed (not yet run since) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 607 of 611 lines (99.3%), 814 of 814 branches, with 10 waived points | | `make coverage` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 28.6 minutes on eight cores, 9,136 s of CPU time (user and system); not measured on two cores | | `.ci/run` under `/usr/bin/time` |
+| line and branch coverage of `rtl/` | 90% | 612 of 614 lines (99.7%), 826 of 826 branches, with 12 waived points | | `make coverage` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 48.5 minutes on two cores (`taskset -c 0,1`), 5,258 s of CPU time (user and system) | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -109,12 +109,18 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- `make pnr` has not been run on this design. Its default list now holds
-  `sj_regs` and `sj_ctx`. An earlier layout of `sj_ctx` failed setup by
-  625 ps on the context status path to the register file, which now leaves
-  from flops, and `sj_regs` failed on its read path, which is now
-  registered. Neither has been laid out again, so layout is not shown to
-  close.
+- `make pnr` does not pass for its default unit list. `sj_ctx` fails setup
+  after clock tree synthesis by 358.6 ps on `ctx_ing_hdr_ready`, which comes
+  from about 14 levels of logic behind the planner's read and hold stages
+  and also carries the launch clock's insertion delay. It must leave a flop.
+  On the present RTL `sj_egress` (small) passes sign-off, and the AES
+  rounds, `sj_ingress` and `sj_regs` met setup through clock tree synthesis
+  but have no routed figures: the ingress run was killed for lack of memory
+  and the others had not finished routing. `doc/implementation.rst` gives
+  the stages and the paths fixed on the way.
+- `make synth` for the large build has not been run since the planner,
+  repacker and `irq` changes, so its figures are of the RTL before them. The
+  small build was run again and meets 1739 ps (+91 ps).
 - `make formal` was not run on this design, which adds `sj_cts` to the
   top-level proof. Before it, every unit-level proof and the top-level
   zeroize proof passed, and the top-level order and no-plaintext proof at 4
@@ -127,10 +133,6 @@ costs its direction about one cipher latency of idle slots.
   framing fault on such an I/O, nor two entries with the same byte counts but
   different key scopes, and stops with a test-setup failure when a test sends
   one. No test does so today.
-- `.ci/run` has not been timed on two cores. Its CPU time of 9,136 s
-  puts a two-core run at about 80 minutes if both cores stay busy, which is
-  inside the two-hour limit but not by a wide margin. Most of it is the
-  Verilator builds with coverage and the 34 mutant builds.
 - In the first egress beat of a chunk with the error flag, the port checker
   checks only the bytes from the start of the beat's last piece on, or the
   whole beat once an earlier chunk of the I/O has failed. The ports do not
