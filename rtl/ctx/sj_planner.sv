@@ -5,10 +5,10 @@
 // request in the cycle it queues that unit's tq_pop segment, and writes the
 // advanced record back with the chunk's last segment. Held records take that
 // write-back when it hits their context, so back-to-back chunks of one context
-// cost no cycle. An I/O whose units have a tail gets one segment per unit with the
-// stealing flags, and its egress count is worked out over a few cycles before
-// the chunk's first segment, because the chunk end has to be reduced modulo
-// the unit size.
+// cost no cycle. An I/O whose units have a tail gets one segment per unit with
+// the stealing flags, and its egress count is worked out over a few cycles
+// before the chunk's first segment, because the chunk end has to be reduced
+// modulo the unit size.
 module sj_planner
   import sj_pkg::*;
 #(

@@ -207,10 +207,8 @@ module sj_repack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= 1'b0;
-    end else if (next_valid_q) begin
-      next_valid_q <= !seg_take;
     end else begin
-      next_valid_q <= ctx_ing_seg_valid && !seg_take;
+      next_valid_q <= seg_in_valid && !seg_take;
     end
   end
 
@@ -219,6 +217,7 @@ module sj_repack
       next_q <= ctx_ing_seg;
     end
   end
+
   assign rpk_cbuf_pop = fire ? pops : 2'd0;
 
   // Segment state
