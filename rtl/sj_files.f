@@ -4,6 +4,8 @@ rtl/common/sj_ram_1p.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv
 rtl/common/sj_skid.sv
+rtl/common/sj_ready_skid.sv
+rtl/common/sj_head_fifo.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/aes/sj_aes_sbox.sv
 rtl/aes/sj_aes_inv_sbox.sv

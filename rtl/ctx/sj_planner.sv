@@ -147,6 +147,26 @@ module sj_planner
   logic [RecW-1:0] rec_snoop_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Header intake. A header the read stage cannot take waits in the skid
+  // entry, so header ready leaves a flop and never waits for the context
+  // lookup behind read_go.
+  logic hdr_valid;
+  logic hdr_take;
+  chunk_hdr_t hdr_in;
+
+  sj_ready_skid #(
+      .Width($bits(chunk_hdr_t))
+  ) u_hdr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ing_ctx_hdr_valid),
+      .in_ready (ctx_ing_hdr_ready),
+      .in_data  (ing_ctx_hdr),
+      .out_valid(hdr_valid),
+      .out_ready(hdr_take),
+      .out_data (hdr_in)
+  );
+
   sj_rec_wbuf #(
       .Width  (RecW),
       .NumCtx (NumCtx),
@@ -159,7 +179,7 @@ module sj_planner
       .wr_ctx     (rec_wr_ctx),
       .wr_data    (rec_wr_data),
       .rd_en      (hdr_fire),
-      .rd_ctx     (ing_ctx_hdr.ctx),
+      .rd_ctx     (hdr_in.ctx),
       .rd_data    (rec_rd_data),
       .rd_consume (read_move),
       .snoop_valid(rec_snoop_valid),
@@ -199,8 +219,7 @@ module sj_planner
     end
   end
 
-  // Stage moves. A new header only enters while the hold stage is empty, so
-  // header ready depends on flops alone.
+  // Stage moves. A new header only enters while the hold stage is empty.
   logic cut_done;
   logic wb_fire;
   logic cut_free;
@@ -217,8 +236,8 @@ module sj_planner
   assign read_move = read_valid_q && read_go && (!hold_valid_q || cut_load);
   assign read_to_hold = read_move && !read_to_cut;
 
-  assign ctx_ing_hdr_ready = !read_valid_q || (read_go && !hold_valid_q);
-  assign hdr_fire = ing_ctx_hdr_valid && ctx_ing_hdr_ready;
+  assign hdr_take = !read_valid_q || (read_go && !hold_valid_q);
+  assign hdr_fire = hdr_valid && hdr_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,7 +255,7 @@ module sj_planner
 
   always_ff @(posedge clk) begin
     if (hdr_fire) begin
-      hdr_read_q <= ing_ctx_hdr;
+      hdr_read_q <= hdr_in;
     end
   end
 
@@ -688,8 +707,9 @@ module sj_planner
   assign seg_in.seg = seg;
 
   // Three entries, because a tq_pop segment waits at least two cycles for its
-  // tweak request credit and the port must still take one a cycle
-  sj_fifo #(
+  // tweak request credit and the port must still take one a cycle. The head
+  // stays in one place, so the segment port leaves flops.
+  sj_head_fifo #(
       .Width(SegEntryW),
       .Depth(3)
   ) u_seg_queue (
