@@ -124,8 +124,13 @@ The zeroize tests measure the acknowledgement from the cycle of the
 ``SLOT_CMD`` write to the first cycle ``irq`` is high with only the
 zeroize-done interrupt enabled, and check that no ``ZERO_STATUS`` read more
 than 96 cycles after the write shows busy.
-On the small build every zeroize in ``zeroize_in_flight`` was acknowledged
-at most 41 cycles after the write, with egress always ready and with random
+In ``zeroize_in_flight`` each round waits until a chunk of the zeroized
+slot starts to leave an egress port with its error flag low, and the
+zeroize write completes 3 to 8 cycles after that first beat (one cycle
+later in each round), so the rest of the chunk has read the key and is
+still in flight when the write lands.
+On both builds every zeroize in ``zeroize_in_flight`` was acknowledged 41
+cycles after the write, with egress always ready and with random
 backpressure, and correct pieces of the zeroized slot left egress after
 every write.
 

@@ -279,6 +279,7 @@ void Env::clear_agents() {
     egress_[dir].tracked.clear();
     egress_[dir].beat = 0;
     egress_[dir].open_choice = false;
+    last_egress_beat_[dir] = EgressBeat{};
     choices_[dir].clear();
   }
   desc_queue_.clear();
@@ -435,6 +436,13 @@ void Env::sample_egress(int dir) {
   const bool io_end = OUT_PORT(dir, tuser_io_end) != 0;
   Bytes data(kBeatBytes);
   get_bytes(OUT_PORT(dir, tdata), data.data(), kBeatBytes);
+
+  EgressBeat& seen = last_egress_beat_[dir];
+  seen.first = seen.cycle == UINT64_MAX || seen.last;
+  seen.cycle = cycle_;
+  seen.ctx = ctx;
+  seen.error = error;
+  seen.last = last;
 
   if (eg.beat == 0 && !eg.open_choice) start_choice_chunk(dir, ctx, bytes, io_end);
   if (eg.open_choice) {

@@ -102,6 +102,16 @@ struct ZeroizeTiming {
   uint32_t status = 0;
 };
 
+// The latest beat taken on an egress port, as the port showed it. `first` marks the first beat
+// after a tlast beat, or after reset.
+struct EgressBeat {
+  uint64_t cycle = UINT64_MAX;
+  uint32_t ctx = 0;
+  bool error = false;
+  bool last = false;
+  bool first = false;
+};
+
 // Totals of the scoreboard for I/Os that met a command
 struct TrafficStats {
   uint64_t exposed_ios = 0;
@@ -230,6 +240,7 @@ class Env {
   void set_timing(bool on) { timing_ = on; }
   std::map<uint64_t, ChunkTiming>& timing(int dir) { return timing_data_[dir]; }
   uint64_t egress_beats(int dir) const { return egress_beats_[dir]; }
+  const EgressBeat& last_egress_beat(int dir) const { return last_egress_beat_[dir]; }
   // Ingress cycles lost to the testbench (head chunk waiting for its descriptor) and to the
   // design (beat offered, tready low)
   uint64_t ingress_gated(int dir) const { return ingress_gated_[dir]; }
@@ -387,6 +398,7 @@ class Env {
   bool timing_ = false;
   std::map<uint64_t, ChunkTiming> timing_data_[2];
   uint64_t egress_beats_[2] = {0, 0};
+  EgressBeat last_egress_beat_[2];
   uint64_t ingress_beats_[2] = {0, 0};
   uint64_t ingress_gated_[2] = {0, 0};
   uint64_t ingress_stalled_[2] = {0, 0};

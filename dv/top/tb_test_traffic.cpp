@@ -53,6 +53,24 @@ void zeroize_phase(Env& env, Ready ready, const char* label) {
     env.wr(sj::reg::kIrqStatus, sj::kIrqZeroDone);
     env.run(1);  // irq follows IRQ_STATUS one cycle later
     env.check(env.top().irq == 0, "irq low before the zeroize");
+
+    // Even contexts run in namespace 0 on slot 0 and odd ones in namespace 1 on slot 1. The
+    // zeroize goes out a few cycles after the first beat of a correct chunk of the slot, so the
+    // rest of that chunk has read the key and is still on its way out when the write lands.
+    auto chunk_leaving = [&] {
+      for (int dir = 0; dir < 2; dir++) {
+        const EgressBeat& beat = env.last_egress_beat(dir);
+        if (beat.cycle + 1 == env.cycle() && beat.first && !beat.error &&
+            beat.ctx % 2 == slots[which]) {
+          return true;
+        }
+      }
+      return false;
+    };
+    env.wait_until(chunk_leaving, 20000, "a correct chunk of the zeroized slot on egress");
+    const uint64_t chunk_seen = env.cycle() - 1;
+    env.run(static_cast<uint64_t>(round));
+
     const uint64_t beats = env.egress_beats(kEnc) + env.egress_beats(kDec);
     ZeroizeTiming t = env.zeroize_timed(slots[which]);
     env.check(env.egress_beats(kEnc) + env.egress_beats(kDec) > beats,
@@ -72,6 +90,9 @@ void zeroize_phase(Env& env, Ready ready, const char* label) {
     env.check(t.busy_read <= t.write + kZeroizeLimit,
               text("ZERO_STATUS still busy %" PRIu64 " cycles after the write",
                    t.busy_read - t.write));
+    env.note(text("round %" PRIu64 ": slot %" PRIu64 " zeroize written %" PRIu64
+                  " cycles after a chunk of the slot began to leave",
+                  static_cast<uint64_t>(round), slots[which], t.write - chunk_seen));
     env.note(text("round %" PRIu64 ": slot %" PRIu64 " zeroize done %" PRIu64
                   " cycles after the write (ZERO_STATUS read done after %" PRIu64 ")",
                   static_cast<uint64_t>(round), slots[which], cycles, t.done_read - t.write));
