@@ -109,6 +109,12 @@ Chunk header (``ing_ctx_hdr``)
    ``bad`` marks a byte count outside 1 to 4096, in which case ``bytes`` holds
    the beat width in bytes and the chunk is exactly one beat.
 
+   The planner takes headers through a one-entry skid (``sj_ready_skid``),
+   and ``ctx_ing_hdr_ready`` is high while the skid is empty, so it comes
+   from a flop. A header passes straight through an empty skid. One that the
+   planner's read stage cannot take in its cycle waits there, and the ready
+   stays low from the next cycle until the read stage takes it.
+
 Plan segment (``ctx_ing_seg``)
    The planner cuts each chunk into segments, one per data unit touched, and
    sends them in order. A segment consumes ``seg_bytes`` bytes of the chunk and
@@ -126,9 +132,11 @@ Plan segment (``ctx_ing_seg``)
    the tail on the 16-byte grid, so they form a carry-only last segment of
    their own.
 
-   ``sj_ctx`` offers a segment from flops (``ctx_ing_seg_offer``) and flags
-   a chunk's first segment whose egress header has not left yet
-   (``ctx_ing_seg_hdr_wait``). ``sj_top`` turns the offer into
+   ``sj_ctx`` offers a segment (``ctx_ing_seg_offer``) and flags a chunk's
+   first segment whose egress header has not left yet
+   (``ctx_ing_seg_hdr_wait``). Both come from flops, as does
+   ``ctx_ing_seg`` itself, because the head of the planner's segment queue
+   always sits in entry 0. ``sj_top`` turns the offer into
    ``ctx_ing_seg_valid`` when no header is awaited or in the cycle the
    header is taken, so the segment never leaves ahead of its header and no
    unit has a path from an input port to an output port.
@@ -385,15 +393,26 @@ the same cycle counts, so the descriptor is accepted. The new plan record
 waits until a cycle without a planner write-back, then enters its
 direction's record buffer.
 
-Each planner (``sj_planner``) has three stages. The read stage takes the
-header from the port, starts the record read and classifies the chunk,
-holding it while its context is setup-pending. A one-entry hold stage keeps
-the prefetched next chunk. The cut stage sends one segment per cycle,
-queues a unit's tweak request in the cycle it queues that unit's ``tq_pop``
-segment, and writes the advanced record back with the chunk's last segment.
-The tweak request leaves through a skid buffer, so the cut stage's
-``push_ready`` logic does not reach the port, and the ``tq_pop`` segment
-waits in a three-entry segment queue until the request has left.
+Each planner (``sj_planner``) has three stages behind a one-entry header
+skid. The read stage takes the header from the skid, starts the record read
+and classifies the chunk, holding it while its context is setup-pending.
+While the skid is empty a header goes through it in the cycle it arrives,
+so the skid adds no cycle. A header that the read stage cannot take,
+because the stage holds a chunk that is setup-pending or that finds the
+hold stage full, waits in the skid, and the port's ready, which is the skid's
+empty flag, is low from the next cycle. The ready therefore never waits for
+the context lookup behind ``read_go``. The record read starts only when a
+header leaves the skid, so the skid entry needs no write-back forwarding.
+A one-entry hold stage keeps the prefetched next chunk. The cut stage sends
+one segment per cycle, queues a unit's tweak request in the cycle it queues
+that unit's ``tq_pop`` segment, and writes the advanced record back with the
+chunk's last segment. The tweak request leaves through a skid buffer, so the
+cut stage's ``push_ready`` logic does not reach the port, and the ``tq_pop``
+segment waits in a three-entry segment queue until the request has left.
+The segment queue (``sj_head_fifo``) keeps its oldest entry in entry 0. A
+pop moves every entry down one place and a push lands behind the last entry
+that stays, so the segment port reads entry 0 with no read multiplexer and
+leaves flops.
 The write-back is forwarded into the read and hold stages and into the next
 load whenever the context matches, so back-to-back chunks of one context
 cost no cycle. A chunk's first segment waits until its egress header has
@@ -411,7 +430,8 @@ least 17 bytes). Chunks of whole-block units skip this. An overrun that
 finds a held block is cut as the tail followed by the rest of the chunk,
 both failed. A chunk for a busy context whose I/O has already ended is treated as
 an idle chunk, which keeps a second free from happening. A header held for
-setup-pending blocks its direction's header port, so a mid-unit start whose
+setup-pending blocks its direction's header port once the next header has
+filled the skid, so a mid-unit start whose
 first chunk follows the descriptor at once can hold that direction for the
 setup time (up to about 436 cycles behind three other long jumps).
 

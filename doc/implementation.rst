@@ -355,7 +355,9 @@ changes of review finding DR19. After those changes the small build was
 synthesized again with the same scripts: worst slack +91 ps, total
 negative slack 0, 503,170 cells and 48 macros, no memory over 4,096 bits.
 The large build's run was stopped unfinished to free memory for the
-layouts, so its figures in the table are not yet of the present RTL.
+layouts, so its figures in the table are not yet of the present RTL. The
+small build's run came before the planner's header skid and segment queue
+change, so neither build has been synthesized on the present RTL.
 
 The paths that failed in the run before, and their fixes in the RTL:
 
@@ -481,8 +483,10 @@ before the minimum input delay was raised from 30 ps to 100 ps, which only
 made their hold checks harder, and egress also had ``rst_n`` driven by a
 ``BUFx2``.
 
-All six entries of the default list were laid out again on the present
-RTL, two or three cores each on a shared machine. The worst slow-corner
+All six entries of the default list were laid out again, two or three
+cores each on a shared machine. The ``sj_ctx`` run came before the
+planner's header skid and segment queue change, which touches no other
+unit, so the other five runs are of the present RTL. The worst slow-corner
 setup slack at each stage, as the flow reports it:
 
 .. list-table::
@@ -560,10 +564,16 @@ now fixed in the RTL:
   it in the cycle its header is taken, and the tweak request leaves a skid
   buffer (review finding DR19).
 
-``sj_ctx`` still fails after the clock tree, by -358.6 ps (total -678.7
-ps), on ``ctx_ing_hdr_ready``, which the planner derives from its read and
-hold stages through about 14 levels of logic. That ready has to come from a
-flop before ``sj_ctx`` can pass, and until then ``make pnr`` fails for its
+In the run of the table above, ``sj_ctx`` failed after the clock tree by
+358.6 ps (total negative slack 678.7 ps) on ``ctx_ing_hdr_ready``, which
+the planner then derived from its read and hold stages through about 14
+levels of logic. The planner now takes its headers through a one-entry skid
+(``sj_ready_skid``) whose empty flag is the ready, so the port leaves a
+flop. A header still passes through an empty skid in the cycle it arrives,
+so the skid adds no cycle. The segment queue is now an ``sj_head_fifo``,
+which keeps its head in entry 0, so the segment port also leaves flops with
+no read multiplexer in front of it. ``sj_ctx`` has not been laid out since
+these changes, so it is not known whether ``make pnr`` passes for its
 default unit list.
 
 Gate-level reset check
@@ -593,6 +603,8 @@ What was not run
   key schedule constants and in the AES-128 and AES-256 bypass logic.
 * ``sj_xts_seq``, ``sj_scope``, ``sj_tweak_gen`` and ``sj_keymgr`` were
   not laid out, and ``sj_regs`` and ``sj_ctx`` were not routed.
+* ``sj_ctx`` was not laid out, and neither build was synthesized, after the
+  planner's header skid and segment queue change.
 * The synthesized netlist has not been run through a top-level test. The
   gate-level check covers egress only.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.
