@@ -65,3 +65,8 @@ export ADDER_MAP_FILE :=
 # Floorplan
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# Detailed placement may move a cell up to 100 um, because the resizer's
+# port buffers of sj_ctx can land under the macro halos, where 500 sites
+# is too short a reach to find a free site.
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
