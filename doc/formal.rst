@@ -8,13 +8,18 @@ one unit. The harness drives the unit's inputs freely, constrains them only
 by the contract of the interface, and checks the outputs with shadow logic
 and one-expression assertions, because Yosys takes neither sequences nor
 implications. Every property also exists as a concurrent assertion in a
-checker under ``rtl/chk/``. The top-level builds bind every checker, and a
-unit build binds the checkers its ``files.f`` lists.
+checker. The checkers sit under ``rtl/chk/``, apart from
+``sj_ready_skid_order_chk``, which sits beside its harness in
+``formal/ready_skid/``. The top-level builds bind every checker under
+``rtl/chk/``, and a unit build binds the checkers its ``files.f`` lists.
+Only the ``ctx`` unit build lists ``sj_ready_skid_order_chk`` so far.
 
 ``make formal`` runs every job with two engines at a time, writes the work
 folders and logs to ``build/formal``, prints one line per task and fails
-unless every task passes. It takes about 9 minutes on two cores, about 5 of
-them in the top-level job, whose ``order`` task times out.
+unless every task passes. In the run recorded below, on cores shared with
+other work, the jobs other than ``top`` took about 6 minutes and the
+top-level ``zeroize`` task almost 10. The ``order`` task never finishes, so
+``make formal`` fails on it.
 
 How the harnesses work
 ----------------------
@@ -27,6 +32,18 @@ solver chooses the entry and every input around it, so a pass covers every
 position in every input sequence. Together with an exact occupancy count
 this shows that each entry leaves once, in order and unchanged. The shared
 tracker is ``formal/common/sj_track_fv.sv``.
+
+The tracker counts a pop only against entries already held, so it cannot
+follow ``sj_ready_skid``, which hands a beat to its output in the cycle the
+beat arrives while its entry is empty. That harness keeps a one-entry
+reference copy instead, which is exact for a unit of one entry. Its
+``in_ready`` must equal "the reference entry is empty", a value held in a
+flop, so the proof also shows that ``in_ready`` never depends on
+``out_ready`` or any other input in the same cycle.
+
+A head FIFO that accepts while full, or that shows its last entry instead of
+entry 0, fails ``head_fifo``. A ready skid whose ready follows ``out_ready``,
+or whose output is registered, fails ``ready_skid``.
 
 The ingress and egress harnesses follow one byte or beat with a nonzero
 value while every other byte is zero. These units never branch on data, so
@@ -42,6 +59,9 @@ other assertion.
 Jobs
 ----
 
+Every job ran with two engines at a time. The wall time is that of the
+whole job, with all its tasks including the cover tasks.
+
 .. list-table::
    :header-rows: 1
 
@@ -49,47 +69,74 @@ Jobs
      - Unit and size
      - Engine
      - Result
+     - Wall time
    * - ``fifo``
      - ``sj_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - k-induction, depth 4
-     - unbounded
+     - pass, unbounded
+     - 3 s
+   * - ``head_fifo``
+     - ``sj_head_fifo``, 2 bits wide, depths 1, 3, 4 and 16
+     - ``abc pdr``
+     - pass, unbounded
+     - 5 s
    * - ``skid``
      - ``sj_skid``, 2 bits wide
      - ``abc pdr``
-     - unbounded
+     - pass, unbounded
+     - 1 s
+   * - ``ready_skid``
+     - ``sj_ready_skid``, 2 bits wide
+     - ``abc pdr``
+     - pass, unbounded
+     - 1 s
    * - ``rec_wbuf``
      - ``sj_rec_wbuf``, ``NumCtx`` 4, 4 bits wide, 2 and 3 entries
      - ``abc pdr``
-     - unbounded
+     - pass, unbounded
+     - 3 s
    * - ``jump``
      - ``sj_tweak_jump``
      - ``abc pdr``
-     - unbounded
+     - pass, unbounded
+     - 73 s
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
      - k-induction, depth 4
-     - unbounded
+     - pass, unbounded
+     - 89 s
    * - ``egress``
      - ``sj_egress``, one lane, package depths (48 pieces, 16 headers)
      - ``abc bmc3``
-     - bounded, 10 cycles from reset
+     - pass, bounded at 10 cycles from reset
+     - 99 s
    * - ``ingress``
      - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, wired as in
        ``sj_ingress``, repacker pops free
      - k-induction, depth 3
-     - unbounded
-   * - ``top``
+     - pass, unbounded
+     - 85 s
+   * - ``top``, ``zeroize`` task
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
-     - ``abc pdr`` for zeroize, ``abc bmc3`` for order
-     - zeroize unbounded, order does not finish
+     - ``abc pdr``
+     - pass, unbounded
+     - 9 min 47 s
+   * - ``top``, ``order`` task
+     - as for ``zeroize``
+     - ``abc bmc3``, depth 80
+     - did not finish, no counterexample in frames 0 to 40, stopped
+       inside frame 41
+     - stopped from outside after 35 min 54 s, and after 27 min 51 s on a
+       repeat, short of a 40-minute limit
 
 Every job except ``top`` also has a cover task that must reach its cover
-statements (a full FIFO with the tracked entry leaving, the egress buffer RAM
-wrapping with the tracked piece inside, a fill beat reaching the repacker, the
-longest jump finishing after 103 cycles, and so on). A cover task that fails
-to reach one shows that its harness has become vacuous.
+statements (a full FIFO with the tracked entry leaving, a beat passing
+straight through the empty ready skid, the egress buffer RAM wrapping with the
+tracked piece inside, a fill beat reaching the repacker, the longest jump
+finishing after 103 cycles, and so on). A cover task that fails to reach one
+shows that its harness has become vacuous.
 
 Properties
 ----------
@@ -104,6 +151,16 @@ Properties
      - every entry leaves once, in order and unchanged, the count equals the
        entries held, ready drops only when full and valid only when empty
      - ``sj_fifo_order_chk``, ``sj_skid_order_chk``
+   * - ``sj_head_fifo``
+     - as for ``sj_fifo``, and the head holds while stalled
+     - ``sj_fifo_chk`` and ``sj_fifo_order_chk``, bound by
+       ``sj_head_fifo_chk``
+   * - ``sj_ready_skid``
+     - every beat leaves once, in order and unchanged. ``in_ready`` is high
+       exactly while the entry is empty, a beat that arrives then is on the
+       output in the same cycle, valid is never raised without a beat, and
+       the output holds while stalled.
+     - ``sj_ready_skid_chk``, ``sj_ready_skid_order_chk``
    * - ``sj_rec_wbuf``
      - a read returns the newest write to its context, including a write in
        the same cycle, and a held result follows later writes to that
@@ -207,20 +264,22 @@ into free inputs with ``setundef -anyseq`` before ``prep``, because
 are constant zero and the zeroize proof passes without any zeroize ever
 starting.
 
-The zeroize property proves without a bound with ``abc pdr`` in about two
-minutes. A key manager that holds its final write while a load runs fails it,
-so the proof is not vacuous. The order property does not finish. Every piece
-passes a 28-stage lane, so no byte can reach egress before cycle 41 or so.
-``abc bmc3`` reaches that cycle in under a minute, but the step at cycle 41
-alone takes 22 minutes, and a 40-minute run ended inside cycle 42 with no
-counterexample up to cycle 41. A successful I/O, which needs its tweak from
-the same lane first, reaches egress only near cycle 80. The ``order`` task
-therefore stops at its 300-second timeout and ``make formal`` fails on it, as
-it must until the proof is made tractable, for example with induction helpers
-in the sequencer and planner like those of the ingress job. The ``cover`` task
-of ``top.sby`` is not run by default, because its first cover statement also
-lies beyond cycle 40. It is run by hand (``sby -f formal/top/top.sby cover``)
-after a change to the top-level harness.
+The zeroize property proves without a bound with ``abc pdr``, in 9 min 47 s
+in the recorded run on loaded cores. A key manager that holds its final write
+while a load runs fails it, so the proof is not vacuous. The order property
+does not finish. Every piece passes a 28-stage lane, so no byte can reach
+egress before cycle 41 or so. ``abc bmc3`` checks frames 0 to 40 in under
+two minutes, with no counterexample, and then stalls in frame 41. In the
+recorded runs, each given 40 minutes, frame 41 was still open after 25 and
+23 minutes when the runs were stopped from outside. A successful I/O, which
+needs its tweak from the same lane first, reaches egress only near cycle 80.
+The ``order`` task therefore stops at its 300-second timeout and
+``make formal`` fails on it, as it must until the proof is made tractable,
+for example with induction helpers in the sequencer and planner like those
+of the ingress job. The ``cover`` task of ``top.sby`` is not run by
+default, because its first cover statement also lies beyond cycle 40. It is
+run by hand (``sby -f formal/top/top.sby cover``) after a change to the
+top-level harness.
 
 The file list of ``top.sby`` names the packages and the replaced modules and
 finds every other module by name in the ``rtl/`` folders (``-y``), so a new
