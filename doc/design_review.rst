@@ -1,14 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before any RTL by reviewers who had no part in it and
-who worked concrete cases through it: operations that meet on the same
-state, full queues, errors and resets in mid-operation, and the budgets. A
-second review of the plan added DR12 to DR16, and DR17 and DR18 are faults
-in the plan found while the units were built, and DR19 was found when
-``sj_ctx`` was laid out alone. The abort cases DR14 and DR15
-no longer apply because abort was dropped from the block, which the
-requirements never asked for. Each row gives the failing
+The plan was checked before any RTL by working concrete cases through it:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets. A second review of the plan added DR12 to
+DR16, and DR17 and DR18 are faults in the plan found while the units were
+built. DR19 and DR20 were found when ``sj_ctx`` was laid out alone. The
+abort cases DR14 and DR15 no longer apply because abort was dropped from
+the block, which the requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
 covers it. Top-level tests are named ``top-<build>-<test>`` and unit tests
 ``unit-<name>``, as ``make test`` prints them. A row whose test does not
@@ -195,3 +194,19 @@ exist yet says so.
      - ``make elab`` (no input to output path at the ports of ``sj_top``),
        ``make pnr`` (``sj_ctx``), ``unit-ctx``, ``top-small-latency``,
        ``top-large-latency``
+   * - DR20
+     - ``sj_ctx`` after clock tree synthesis. ``ctx_ing_hdr_ready`` came
+       from the planner's read stage through the 256-way context lookup
+       behind ``read_go``, about 14 levels, and also carried the launch
+       clock's insertion delay of about 400 ps (-358.6 ps). The segment
+       offer and its header flag were at 0 ps behind the segment queue's
+       read multiplexer.
+     - timing
+     - The planner takes headers through a one-entry skid
+       (``sj_ready_skid``) whose empty flag is the ready. A header passes
+       through an empty skid in the cycle it arrives, so the latency stays
+       at 40 cycles. The segment queue keeps its head in entry 0
+       (``sj_head_fifo``), so the segment port leaves flops.
+     - ``make pnr`` (``sj_ctx``), ``unit-ctx``, ``top-small-latency``,
+       ``top-large-latency``, ``top-small-throughput_small``,
+       ``top-large-throughput_large_512``

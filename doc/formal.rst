@@ -8,11 +8,9 @@ one unit. The harness drives the unit's inputs freely, constrains them only
 by the contract of the interface, and checks the outputs with shadow logic
 and one-expression assertions, because Yosys takes neither sequences nor
 implications. Every property also exists as a concurrent assertion in a
-checker. The checkers sit under ``rtl/chk/``, apart from
-``sj_ready_skid_order_chk``, which sits beside its harness in
-``formal/ready_skid/``. The top-level builds bind every checker under
-``rtl/chk/``, and a unit build binds the checkers its ``files.f`` lists.
-Only the ``ctx`` unit build lists ``sj_ready_skid_order_chk`` so far.
+checker. The checkers sit under ``rtl/chk/``. The top-level builds bind
+every checker there, and a unit build binds the checkers its ``files.f``
+lists.
 
 ``make formal`` runs every job with two engines at a time, writes the work
 folders and logs to ``build/formal``, prints one line per task and fails

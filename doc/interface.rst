@@ -407,9 +407,9 @@ or is loaded again between the held block and the recombined block fails
 the pair with code 13. A held block never leaves as plaintext or as the
 unrecombined output of the cipher. A reset drops every held block.
 
-There is no abort. An I/O that the host cannot finish, for example after a
-host DMA error, is ended by sending its remaining bytes with any data and
-discarding the output, or by a reset of the block.
+An I/O that the host cannot finish, for example after a host DMA error, is
+ended by sending its remaining bytes with any data and discarding the
+output, or by a reset of the block.
 
 Commands that meet traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -311,13 +311,12 @@ Test plan
      - 520-byte units in 520-byte chunks, both directions busy, figure
        printed, no target
 
-Abort has no test because the block has none. Units that are not whole
-blocks are covered by the stealing tests above and by the soak tests, which
-draw unit sizes of 16 to 8192 bytes by default (``+tails=0`` keeps every unit
-a whole number of blocks). The large build runs a subset of the tests: the
-data tests, errors, latency, its two throughput tests, every stealing test,
-the command tests and two soak seeds. ``dv/known_issues.txt`` names the tests
-that are expected to fail and why.
+Units that are not whole blocks are covered by the stealing tests above and
+by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
+(``+tails=0`` keeps every unit a whole number of blocks). The large build
+runs a subset of the tests: the data tests, errors, latency, its two
+throughput tests, every stealing test, the command tests and two soak seeds.
+``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in
 ``SOAK_SEEDS`` with a budget of ``SOAK_CYCLES`` cycles (2,000,000 by default,

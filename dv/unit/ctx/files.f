@@ -13,7 +13,7 @@ rtl/chk/sj_fifo_order_chk.sv
 rtl/chk/sj_skid_chk.sv
 rtl/chk/sj_ready_skid_chk.sv
 rtl/chk/sj_head_fifo_chk.sv
-formal/ready_skid/sj_ready_skid_order_chk.sv
+rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_planner_chk.sv
 rtl/chk/sj_ctx_chk.sv

@@ -85,8 +85,8 @@ What works today, in both builds unless a line says otherwise:
 - once a zeroize is acknowledged, no flop, latch or RAM output holds any
   part of the slot's keys or round keys
 
-The block has no abort. An I/O that the host cannot finish is ended by
-sending its remaining bytes, or by a reset.
+An I/O that the host cannot finish is ended by sending its remaining bytes
+with any data, or by a reset.
 
 ## Measured results
 
