@@ -415,6 +415,10 @@ setup-pending blocks its direction's header port, so a mid-unit start whose
 first chunk follows the descriptor at once can hold that direction for the
 setup time (up to about 436 cycles behind three other long jumps).
 
+The cut stage's segment builder (``sj_planner_seg``) and the egress count of
+a stealing chunk (``sj_planner_count``) sit in their own modules inside
+``sj_planner``.
+
 Scope resolver
 ~~~~~~~~~~~~~~
 

@@ -22,6 +22,8 @@ rtl/ingress/sj_ing_cbuf.sv
 rtl/ingress/sj_repack.sv
 rtl/ingress/sj_ingress.sv
 rtl/ctx/sj_ctx_intake.sv
+rtl/ctx/sj_planner_seg.sv
+rtl/ctx/sj_planner_count.sv
 rtl/ctx/sj_planner.sv
 rtl/ctx/sj_ctx.sv
 rtl/scope/sj_scope.sv

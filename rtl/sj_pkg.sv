@@ -92,6 +92,17 @@ package sj_pkg;
     CommitIndex    = 3'd7
   } commit_result_e;
 
+  // Planner cut stage modes
+  typedef enum logic [2:0] {
+    ModeIdle    = 3'd0,
+    ModeBad     = 3'd1,
+    ModeEnded   = 3'd2,
+    ModeOverrun = 3'd3,
+    ModeFailed  = 3'd4,
+    ModeCut     = 3'd5,
+    ModeWrap    = 3'd6
+  } plan_mode_e;
+
   // Host descriptor
   typedef struct packed {
     logic [CtxW-1:0]      ctx;

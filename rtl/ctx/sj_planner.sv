@@ -57,11 +57,8 @@ module sj_planner
 );
 
   localparam int RecW = $bits(plan_rec_t);
-  localparam int HalfW = UnitW / 2;
   localparam int SegEntryW = $bits(seg_t) + 1;
   localparam int EgHdrW = $bits(eg_hdr_t);
-  localparam int UnitBlocksW = UnitBytesW - 4;
-  localparam int LeftHighW = UnitBytesW - ChunkBytesW;
   localparam int IoHighW = IoBytesW - ChunkBytesW;
 
   typedef enum logic [1:0] {
@@ -69,23 +66,6 @@ module sj_planner
     KindBad  = 2'd1,
     KindPlan = 2'd2
   } kind_e;
-
-  typedef enum logic [1:0] {
-    PrepStart  = 2'd0,
-    PrepDivide = 2'd1,
-    PrepSum    = 2'd2,
-    PrepDone   = 2'd3
-  } prep_e;
-
-  typedef enum logic [2:0] {
-    ModeIdle    = 3'd0,
-    ModeBad     = 3'd1,
-    ModeEnded   = 3'd2,
-    ModeOverrun = 3'd3,
-    ModeFailed  = 3'd4,
-    ModeCut     = 3'd5,
-    ModeWrap    = 3'd6
-  } mode_e;
 
   // Segment queue entry. needs_hdr marks a chunk's first segment whose egress
   // header was queued with it.
@@ -122,13 +102,6 @@ module sj_planner
   logic split_cut_q;
   logic steal_cut_q;
   logic eg_nonzero_q;
-
-  // Egress count of a chunk of a stealing I/O
-  prep_e prep_q;
-  logic short_prep_q;
-  logic whole_prep_q;
-  logic [ChunkBytesW-1:0] pos_prep_q;
-  logic [ChunkBytesW-1:0] eg_prep_q;
 
   // Record buffer
   logic rec_wr_valid;
@@ -299,7 +272,7 @@ module sj_planner
   logic chunk_overrun;
   logic chunk_ends;
   logic ends;
-  mode_e mode;
+  plan_mode_e mode;
 
   assign io_left = rec_cut_q.io_left;
   assign left_small = io_left[IoBytesW-1:ChunkBytesW] == IoHighW'(0);
@@ -330,79 +303,16 @@ module sj_planner
     end
   end
 
-  // Cutting at unit ends. Bytes of the next unit that do not complete a block
-  // before the chunk ends are folded into the current segment.
+  // Segment and write-back for each mode
   logic [UnitBytesW-1:0] unit_left;
-  logic left_high;
   logic in_unit;
   logic exact;
   logic [ChunkBytesW-1:0] spill;
-  logic fold;
   logic reach;
-  logic unit_begin;
-  logic at_max;
-  logic below_max;
   logic next_max;
-  logic wrap_now;
-  logic [UnitW-1:0] unit_inc;
-  logic [UnitW-1:0] unit_next;
-  logic [UnitBlocksW-1:0] unit_blocks_less;
-  logic [4:0] open_sum;
-
-  assign unit_left = rec_cut_q.unit_left;
-  assign left_high = unit_left[UnitBytesW-1:ChunkBytesW] != LeftHighW'(0);
-  assign in_unit = left_high || (unit_left[ChunkBytesW-1:0] >= rem_cut_q);
-  assign exact = !left_high && (unit_left[ChunkBytesW-1:0] == rem_cut_q);
-  assign spill = rem_cut_q - unit_left[ChunkBytesW-1:0];
-  assign fold = !in_unit && (spill[ChunkBytesW-1:4] == '0);
-  assign open_sum = {1'b0, rec_cut_q.open_bytes} + {1'b0, rem_cut_q[3:0]};
-  assign reach = (rem_cut_q[ChunkBytesW-1:4] != '0) || open_sum[4];
-  assign unit_begin = !rec_cut_q.unit_begun && (!in_unit || reach);
-  assign at_max = max_cut_q;
-  assign below_max = (&rec_cut_q.unit[UnitW-1:1]) && !rec_cut_q.unit[0];
-  assign next_max = at_max || below_max;
-  assign wrap_now = at_max && (!in_unit || (exact && !ends));
-
-  // N + 1 as two 32-bit halves, the upper one selected by the lower carry
-  assign unit_inc[HalfW-1:0] = rec_cut_q.unit[HalfW-1:0] + 1'b1;
-  assign unit_inc[UnitW-1:HalfW] = (&rec_cut_q.unit[HalfW-1:0]) ?
-                                   rec_cut_q.unit[UnitW-1:HalfW] + 1'b1 :
-                                   rec_cut_q.unit[UnitW-1:HalfW];
-  assign unit_next = at_max ? rec_cut_q.unit : unit_inc;
-  assign unit_blocks_less = rec_cut_q.unit_bytes[UnitBytesW-1:4] - 1'b1;
-
-  // Stealing. A unit with a tail never folds, so bytes of the next unit that
-  // complete no block go into a carry-only segment after the tail.
-  logic steal;
-  logic [3:0] tail_bytes;
   logic past_held;
-  logic seg_end;
-  logic [ChunkBytesW:0] rem_tail;
   logic held_here;
-  logic small_unit;
-  logic spill_block;
-  logic next_bare;
-  logic pieces_two;
-  logic fold_plain;
   logic split_now;
-
-  assign steal = rec_cut_q.steal;
-  assign tail_bytes = rec_cut_q.unit_bytes[3:0];
-  assign past_held = !left_high && unit_left[ChunkBytesW-1:0] <= ChunkBytesW'(tail_bytes);
-  assign seg_end = !in_unit || exact;
-  assign rem_tail = {1'b0, rem_cut_q} + (ChunkBytesW + 1)'(tail_bytes);
-  assign held_here = !past_held &&
-      (seg_end || (!left_high && {1'b0, unit_left[ChunkBytesW-1:0]} <= rem_tail));
-  assign small_unit = rec_cut_q.unit_bytes[UnitBytesW-1:5] == '0;
-  assign spill_block = spill[ChunkBytesW-1:4] != '0;
-  assign next_bare = !spill_block || (small_unit && spill[ChunkBytesW-1:5] == '0 &&
-                                      spill[4:0] < rec_cut_q.unit_bytes[4:0]);
-  assign pieces_two = (rem_cut_q[ChunkBytesW-1:5] != '0) ||
-                      (6'(rec_cut_q.open_bytes) + 6'(rem_cut_q[4:0]) >= 6'd32);
-  assign fold_plain = fold && !steal;
-  assign split_now = first_cut_q && steal && past_held;
-
-  // Segment and write-back for each mode
   logic idle_like;
   logic seg_last;
   logic needs_wb;
@@ -418,204 +328,67 @@ module sj_planner
   logic eg_nonzero;
 
   assign idle_like = mode == ModeIdle || mode == ModeBad || mode == ModeEnded;
-  assign open_plus = ChunkBytesW'(rec_cut_q.open_bytes) + bytes_cut_q;
+  assign unit_left = rec_cut_q.unit_left;
 
-  always_comb begin
-    seg             = '0;
-    seg.ctx         = ctx_cut_q;
-    seg.chunk_first = first_cut_q;
-    seg.chunk_last  = 1'b1;
-    seg.seg_bytes   = rem_cut_q;
-    seg.fail        = 1'b1;
-    seg.idle        = idle_like;
-    seg.last_piece  = 1'b1;
-    seg.out_last    = eg_nonzero;
-    wb_rec          = rec_cut_q;
-    wb_max          = at_max;
-    wb_rec.io_left  = io_left - IoBytesW'(bytes_cut_q);
-    mid_rec         = rec_cut_q;
-    needs_wb        = 1'b1;
-    err_now         = 1'b0;
-    err_code        = code_cut_q;
-
-    unique case (mode)
-      ModeIdle: begin
-        seg.flush = 1'b1;
-        needs_wb  = 1'b0;
-        err_now   = code_cut_q != ErrNone;
-      end
-      ModeBad: begin
-        seg.flush     = 1'b1;
-        wb_rec        = rec_cut_q;
-        wb_rec.failed = 1'b1;
-      end
-      ModeEnded: begin
-        seg.flush = 1'b1;
-        needs_wb  = 1'b0;
-        err_now   = 1'b1;
-        err_code  = ErrIdleChunk;
-      end
-      ModeOverrun: begin
-        seg.open_bytes    = rec_cut_q.open_bytes;
-        seg.flush         = 1'b1;
-        seg.unit          = rec_cut_q.unit;
-        wb_rec.failed     = 1'b1;
-        wb_rec.io_left    = '0;
-        wb_rec.open_bytes = '0;
-        err_now           = 1'b1;
-        err_code          = ErrOverrun;
-        // A held block first gets its tail, so the pair recombines and
-        // leaves failed, and the rest of the chunk follows
-        if (split_now) begin
-          seg.chunk_last = 1'b0;
-          seg.last_piece = 1'b0;
-          seg.out_last   = 1'b0;
-          seg.seg_bytes  = unit_left[ChunkBytesW-1:0];
-          seg.tail       = 1'b1;
-          err_now        = 1'b0;
-        end
-        mid_rec.open_bytes = '0;
-      end
-      ModeFailed: begin
-        seg.open_bytes    = rec_cut_q.open_bytes;
-        seg.flush         = ends;
-        seg.unit          = rec_cut_q.unit;
-        wb_rec.open_bytes = ends ? '0 : open_plus[3:0];
-      end
-      ModeWrap: begin
-        seg.flush         = ends;
-        seg.unit          = rec_cut_q.unit;
-        wb_rec.failed     = 1'b1;
-        wb_rec.open_bytes = ends ? '0 : rem_cut_q[3:0];
-      end
-      default: begin
-        seg.chunk_last = in_unit || fold_plain;
-        seg.open_bytes = rec_cut_q.open_bytes;
-        seg.seg_bytes  = (in_unit || fold_plain) ? rem_cut_q : unit_left[ChunkBytesW-1:0];
-        seg.flush      = (in_unit || fold_plain) && ends;
-        seg.unit_begin = unit_begin;
-        seg.tq_pop     = unit_begin && !rec_cut_q.io_first && !rec_cut_q.failed;
-        seg.unit       = rec_cut_q.unit;
-        seg.fail       = rec_cut_q.failed;
-        seg.last_piece = seg.chunk_last;
-        seg.out_last   = seg.chunk_last && eg_nonzero;
-        err_now        = wrap_now && !rec_cut_q.failed;
-        err_code       = ErrUnitWrap;
-
-        if (steal) begin
-          seg.flush      = seg_end || ends;
-          seg.hold       = held_here;
-          seg.tail       = seg_end;
-          seg.last_piece = in_unit ? (exact || reach || first_cut_q) : !spill_block;
-          if (in_unit) begin
-            seg.out_last = exact || (held_here ? pieces_two : reach);
-          end else begin
-            seg.out_last = next_bare;
-          end
-        end
-
-        if (exact || fold_plain) begin
-          wb_rec.unit       = unit_next;
-          wb_max            = next_max;
-          wb_rec.block      = '0;
-          wb_rec.unit_begun = 1'b0;
-          wb_rec.io_first   = 1'b0;
-          wb_rec.unit_left  = exact ? rec_cut_q.unit_bytes : {unit_blocks_less, -spill[3:0]};
-          wb_rec.open_bytes = exact ? '0 : spill[3:0];
-          wb_rec.failed     = rec_cut_q.failed || wrap_now;
-        end else begin
-          wb_rec.unit_left  = unit_left - UnitBytesW'(rem_cut_q);
-          wb_rec.unit_begun = rec_cut_q.unit_begun || unit_begin;
-          wb_rec.io_first   = rec_cut_q.io_first && !unit_begin;
-          wb_rec.open_bytes = open_sum[3:0];
-        end
-
-        mid_rec.unit       = unit_next;
-        mid_rec.block      = '0;
-        mid_rec.unit_left  = rec_cut_q.unit_bytes;
-        mid_rec.unit_begun = 1'b0;
-        mid_rec.io_first   = 1'b0;
-        mid_rec.open_bytes = '0;
-        mid_rec.failed     = rec_cut_q.failed || wrap_now;
-      end
-    endcase
-  end
+  sj_planner_seg u_seg (
+      .mode       (mode),
+      .first_cut_q(first_cut_q),
+      .ends       (ends),
+      .idle_like  (idle_like),
+      .eg_nonzero (eg_nonzero),
+      .ctx_cut_q  (ctx_cut_q),
+      .code_cut_q (code_cut_q),
+      .bytes_cut_q(bytes_cut_q),
+      .rem_cut_q  (rem_cut_q),
+      .io_left    (io_left),
+      .unit_left  (unit_left),
+      .rec_cut_q  (rec_cut_q),
+      .max_cut_q  (max_cut_q),
+      .in_unit    (in_unit),
+      .exact      (exact),
+      .spill      (spill),
+      .reach      (reach),
+      .next_max   (next_max),
+      .past_held  (past_held),
+      .held_here  (held_here),
+      .split_now  (split_now),
+      .open_plus  (open_plus),
+      .seg        (seg),
+      .needs_wb   (needs_wb),
+      .err_now    (err_now),
+      .err_code   (err_code),
+      .wb_rec     (wb_rec),
+      .wb_max     (wb_max),
+      .mid_rec    (mid_rec)
+  );
 
   assign seg_last = seg.chunk_last;
 
-  // Egress count of a stealing chunk. We find where the chunk ends in its
-  // last unit (pos) by reducing the bytes past the first unit's end with a
-  // greedy shift-subtract, at most eight steps because a unit has at least 17
-  // bytes. The count is open + c less the bytes left open at pos, less a held
-  // block whose tail is not complete, plus one held earlier whose tail is.
+  // Egress count of a stealing chunk
   logic prep_needed;
   logic prep_busy;
-  logic [7:0][UnitBytesW+7:0] div_step;
-  logic div_hit;
-  logic [ChunkBytesW-1:0] div_sub;
-  logic [3:0] pos_low;
-  logic prep_minus;
-  logic prep_plus;
-  logic [ChunkBytesW-1:0] eg_steal;
+  logic [ChunkBytesW-1:0] eg_prep_q;
 
   // Taken from a flop so that push_ready does not wait for the mode. Ended
   // and overrun chunks of a stealing I/O wait for it too, which costs them
   // two cycles and nothing else.
   assign prep_needed = cut_valid_q && first_cut_q && steal_cut_q;
-  assign prep_busy   = prep_needed && prep_q != PrepDone;
 
-  always_comb begin
-    div_hit = 1'b0;
-    div_sub = '0;
-    for (int k = 0; k < 8; k++) begin
-      div_step[k] = (UnitBytesW + 8)'(rec_cut_q.unit_bytes) << k;
-      if (div_step[k] <= (UnitBytesW + 8)'(pos_prep_q)) begin
-        div_hit = 1'b1;
-        div_sub = div_step[k][ChunkBytesW-1:0];
-      end
-    end
-  end
-
-  assign pos_low = short_prep_q ? open_plus[3:0] : (whole_prep_q ? 4'd0 : pos_prep_q[3:0]);
-  assign prep_minus = short_prep_q ? held_here :
-      (!whole_prep_q && UnitBytesW'(pos_prep_q) >= {rec_cut_q.unit_bytes[UnitBytesW-1:4], 4'b0000});
-  assign prep_plus = !short_prep_q && past_held;
-  assign eg_steal = open_plus - ChunkBytesW'(pos_low) - (prep_minus ? ChunkBytesW'(16) : '0) +
-                    (prep_plus ? ChunkBytesW'(16) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_q <= PrepDone;
-    end else if (cut_load) begin
-      prep_q <= PrepStart;
-    end else if (prep_busy) begin
-      unique case (prep_q)
-        PrepStart:  prep_q <= in_unit ? PrepSum : PrepDivide;
-        PrepDivide: prep_q <= div_hit ? PrepDivide : PrepSum;
-        default:    prep_q <= PrepDone;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prep_busy) begin
-      unique case (prep_q)
-        PrepStart: begin
-          short_prep_q <= in_unit && !exact;
-          whole_prep_q <= exact;
-          pos_prep_q   <= spill;
-        end
-        PrepDivide: begin
-          if (div_hit) begin
-            pos_prep_q <= pos_prep_q - div_sub;
-          end
-        end
-        default: begin
-          eg_prep_q <= eg_steal;
-        end
-      endcase
-    end
-  end
+  sj_planner_count u_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cut_load   (cut_load),
+      .prep_needed(prep_needed),
+      .unit_bytes (rec_cut_q.unit_bytes),
+      .open_plus  (open_plus),
+      .in_unit    (in_unit),
+      .exact      (exact),
+      .spill      (spill),
+      .past_held  (past_held),
+      .held_here  (held_here),
+      .prep_busy  (prep_busy),
+      .eg_prep_q  (eg_prep_q)
+  );
 
   // Egress header of the chunk, queued with its first segment
   always_comb begin
@@ -623,7 +396,7 @@ module sj_planner
       eg_bytes = bytes_cut_q;
     end else if (mode == ModeOverrun) begin
       eg_bytes = open_plus + (split_now ? ChunkBytesW'(16) : '0);
-    end else if (steal) begin
+    end else if (rec_cut_q.steal) begin
       eg_bytes = eg_prep_q;
     end else if (chunk_ends) begin
       eg_bytes = open_plus;
@@ -641,7 +414,7 @@ module sj_planner
       hdr_due = bytes_cut_q != '0;
     end else if (eg_io_end) begin
       hdr_due = 1'b1;
-    end else if (steal) begin
+    end else if (rec_cut_q.steal) begin
       hdr_due = eg_prep_q != '0;
     end else begin
       hdr_due = reach;
@@ -812,7 +585,7 @@ module sj_planner
       cut_valid_q <= 1'b0;
     end else if (push) begin
       first_cut_q <= 1'b0;
-      wrap_cut_q  <= at_max;
+      wrap_cut_q  <= max_cut_q;
       ends_cut_q  <= ends;
       split_cut_q <= mode == ModeOverrun;
     end

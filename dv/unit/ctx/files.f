@@ -6,6 +6,8 @@ rtl/common/sj_ready_skid.sv
 rtl/common/sj_head_fifo.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/ctx/sj_ctx_intake.sv
+rtl/ctx/sj_planner_seg.sv
+rtl/ctx/sj_planner_count.sv
 rtl/ctx/sj_planner.sv
 rtl/ctx/sj_ctx.sv
 rtl/chk/sj_fifo_chk.sv

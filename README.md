@@ -150,10 +150,6 @@ costs its direction about one cipher latency of idle slots.
   (41 cycles against 96). The stimulus has not been retimed.
 - The key-clearing scan (`top-small_public-key_clear`) runs on the small
   build only.
-- `rtl/ctx/sj_planner.sv` has 696 lines of logic (839 in all), above the
-  split at about 600 lines of logic that the house style sets.
-  `rtl/seq/sj_xts_seq.sv` is at 578 lines of logic (706 in all) since its
-  stealing side moved into `rtl/seq/sj_seq_steal.sv`.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 436 cycles behind
   three other long jumps).
