@@ -96,9 +96,9 @@ with any data, or by a reset.
 | throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 100.0%, dec 100.0% | `make test` (`top-large-throughput_large_4k`) |
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
-| zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 in every round it ran (the test fails its stimulus check, see the known issues) | `make test` (`top-*-zeroize_in_flight`) |
+| zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,170 cells | +86 ps, 1,108,882 cells, on the RTL before the review finding DR19 was fixed (not yet run since) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
-| words of a zeroized slot's keys or round keys left in any signal | none | 0 | not run | `make test` (`top-small_public-key_clear`) |
+| words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 612 of 614 lines (99.7%), 826 of 826 branches, with 12 waived points | | `make coverage` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 48.5 minutes on two cores (`taskset -c 0,1`), 5,258 s of CPU time (user and system) | | `.ci/run` under `/usr/bin/time` |
@@ -121,12 +121,12 @@ costs its direction about one cipher latency of idle slots.
 - `make synth` for the large build has not been run since the planner,
   repacker and `irq` changes, so its figures are of the RTL before them. The
   small build was run again and meets 1739 ps (+91 ps).
-- `make formal` was not run on this design, which adds `sj_cts` to the
-  top-level proof. Before it, every unit-level proof and the top-level
-  zeroize proof passed, and the top-level order and no-plaintext proof at 4
-  contexts and 2 slots did not finish (no counterexample up to cycle 41,
-  while a whole I/O needs about 80 cycles). `formal` is not part of
-  `make ci`. `doc/formal.rst` has the details.
+- `make formal` fails because the top-level order and no-plaintext proof
+  at 4 contexts and 2 slots does not finish: no counterexample up to cycle
+  40, while a whole I/O needs about 80 cycles, and it was stopped after 36
+  minutes. Every other job passes, unbounded except the egress job (10
+  cycles), and the top-level zeroize proof takes about 10 minutes. So
+  `formal` is not part of `make ci`. `doc/formal.rst` has the details.
 - A descriptor whose checks meet a disable or commit of its namespace may
   fail (code 1, no block held) or run, and the scoreboard follows both byte
   counts until the egress tells them apart. It cannot follow an overrun or a
@@ -142,14 +142,10 @@ costs its direction about one cipher latency of idle slots.
   context still had stray chunks leaving at its handshake, or that received
   a chunk with a bad byte count. There only the top byte of the beat, or on
   a chunk's last beat its last 16 bytes, is checked.
-- `top-large-zeroize_in_flight` fails on its stimulus check and is listed
-  in `dv/known_issues.txt`. Since the planner's tweak request moved behind a
-  skid buffer, the fifth zeroize of its always-ready phase finds no correct
-  piece of the slot leaving after the write, so that zeroize met no block
-  of its slot in flight. Its data, error and acknowledgement checks pass
-  (41 cycles against 96). The stimulus has not been retimed.
-- The key-clearing scan (`top-small_public-key_clear`) runs on the small
-  build only.
+- The key-clearing scan runs in `make test` on the small build only
+  (`top-small_public-key_clear`). On the large build it passed when run by
+  hand (`make build/top_large_public/Vtb`, then `+test=key_clear`), but
+  that model takes about 18 CPU minutes to build, so CI leaves it out.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 436 cycles behind
   three other long jumps).
