@@ -184,7 +184,7 @@ Test plan
        16 MiB units
    * - descriptor checks and refusals
      - ``errors``, ``scopes``, ``cts_errors``
-     - codes 1 to 6, the three refusal causes, ``DESC_ERR`` keeping the
+     - codes 1 to 5, the three refusal causes, ``DESC_ERR`` keeping the
        first refusal
    * - idle, wrong-direction and out-of-range chunks
      - ``errors``
@@ -346,7 +346,7 @@ Assertions
    * - ``*_out_stable``
      - egress beat and sideband held while stalled
    * - ``*_out_bytes_range``
-     - egress byte count from 1 to 4111
+     - egress byte count from 1 to 4127
    * - ``*_out_side_constant``
      - context, byte count and ``io_end`` constant over a chunk
    * - ``*_out_last_on_count``
@@ -396,7 +396,7 @@ When a test and the design disagree, check this list first.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and both top-level builds in
+``make coverage`` builds every unit testbench and every top-level build in
 ``build/cov`` with Verilator line and user coverage, runs every unit and
 top-level test on the same seeds as ``make test``, and merges the results with
 ``verilator_coverage --write``. The same run gives the test result, so
@@ -409,7 +409,8 @@ one arm of an ``if`` or of a ``?:`` operator. A point is hit when any instance
 in any test hits it. Continuous assignments carry no points, so structural
 files such as ``sj_top.sv`` report none, and the figure says more about
 control flow than about datapath expressions. Files under ``rtl/chk/`` count
-only for their ``cover property`` statements, and there are none yet.
+only for their ``cover property`` statements, of which there is one
+(``failed_span_inside_beat`` in ``sj_top_fail_chk``).
 
 The target fails when a test fails, when lines or branches over ``rtl/`` fall
 below 90%, when a cover property is never hit, or when a test writes no data.

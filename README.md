@@ -159,6 +159,8 @@ costs its direction about one cipher latency of idle slots.
 - `doc/architecture.rst`: the microarchitecture and the interfaces between units
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them
 - `doc/verification.rst`: the test plan
+- `doc/implementation.rst`: memories, synthesis and layout
+- `doc/formal.rst`: the SymbiYosys proofs
 - `sw/sj_ice_regs.h`: the register map for software
 
 ## Test command
