@@ -113,8 +113,8 @@ registered row select steering the read data.
      - 256 bits wide
 
 For example, the sequencer's tweak record in the large build (256 words by
-175 bits) becomes two rows of three ``fakeregfile_128x64``. The large build holds 70 macros and the small
-build 42.
+175 bits) becomes two rows of three ``fakeregfile_128x64``. The large build
+holds 94 macros and the small build 48.
 
 The macro models in ``syn/models/`` are our own. A register-file read of the
 word written in the same cycle returns the old word, as the behavioural
@@ -151,213 +151,212 @@ is not kept as a module of its own, so its cells count in ``sj_top``.
      - Cells, small
      - From flop, small (ps)
      - Worst, small (ps)
-   * - ``u_keymgr.u_unwrap``
-     - 18,300
-     - 638
-     - 348
-     - 18,315
-     - 652
-     - 347
-   * - ``g_dir[1].u_egress.u_pack``
-     - 7,861
-     - 829
-     - 829
-     - 3,029
-     - 1106
-     - 1106
-   * - ``g_dir[0].u_egress.u_pack``
-     - 7,861
-     - 829
-     - 829
-     - 3,029
-     - 1106
-     - 1106
-   * - ``g_dir[0].u_egress.u_buf``
-     - 10,863
-     - 671
-     - 671
-     - 3,318
-     - 1071
-     - 1071
-   * - ``g_dir[1].u_egress.u_buf``
-     - 10,863
-     - 669
-     - 669
-     - 3,318
-     - 1011
-     - 1011
-   * - ``u_keymgr.u_port_dec``
-     - 10,381
-     - 108
-     - 108
-     - 1,564
-     - 536
-     - 536
+   * - ``g_dir[1].u_seq.g_lane[0].g_dec.u_lane``
+     - 137,360
+     - 99
+     - 99
+     - 132,065
+     - 91
+     - 91
+   * - ``g_dir[1].u_seq.g_lane[1].g_dec.u_lane``
+     - 134,757
+     - 67
+     - 67
+     - n/a
+     - n/a
+     - n/a
    * - ``g_dir[0].u_seq.g_lane[1].g_enc.u_lane``
-     - 129,928
-     - 98
-     - 98
+     - 125,777
+     - 198
+     - 198
      - n/a
      - n/a
      - n/a
    * - ``g_dir[0].u_seq.g_lane[0].g_enc.u_lane``
-     - 130,563
-     - 86
-     - 86
-     - 129,949
+     - 125,776
+     - 146
+     - 146
+     - 123,588
      - 109
      - 109
    * - ``u_tweak_gen.g_tweak_lane.u_tweak_lane``
-     - 127,401
-     - 658
-     - 658
+     - 121,351
+     - 661
+     - 661
      - n/a
      - n/a
      - n/a
-   * - ``g_dir[1].u_seq.g_lane[1].g_dec.u_lane``
-     - 130,224
-     - 112
-     - 112
-     - n/a
-     - n/a
-     - n/a
-   * - ``g_dir[1].u_seq.g_lane[0].g_dec.u_lane``
-     - 133,189
-     - 111
-     - 111
-     - 131,111
-     - 42
-     - 42
-   * - ``u_keymgr.u_port_twk``
-     - 10,381
-     - 402
-     - 402
-     - 1,564
-     - 764
-     - 764
-   * - ``u_regs``
-     - 30,060
-     - 623
-     - 545
-     - 12,055
-     - 689
-     - 526
-   * - ``u_keymgr``
-     - 38,964
-     - 772
-     - 649
-     - 6,166
-     - 866
-     - 698
-   * - ``u_tweak_gen``
-     - 50,636
-     - 492
-     - 492
-     - 50,250
-     - 441
-     - 441
    * - ``u_scope``
-     - 76,950
-     - 538
-     - 538
-     - 25,709
-     - 547
-     - 547
+     - 76,778
+     - 517
+     - 517
+     - 25,870
+     - 540
+     - 540
+   * - ``u_tweak_gen``
+     - 50,592
+     - 927
+     - 927
+     - 50,250
+     - 894
+     - 894
+   * - ``u_keymgr``
+     - 46,206
+     - 754
+     - 690
+     - 6,609
+     - 895
+     - 639
+   * - ``g_dir[1].u_seq``
+     - 40,528
+     - 724
+     - 724
+     - 24,407
+     - 755
+     - 755
+   * - ``g_dir[0].u_seq``
+     - 40,202
+     - 721
+     - 721
+     - 24,518
+     - 785
+     - 785
+   * - ``u_regs``
+     - 31,584
+     - 657
+     - 499
+     - 12,567
+     - 710
+     - 542
    * - ``u_ctx``
-     - 25,262
-     - 175
-     - 175
-     - 21,064
-     - 80
-     - 80
+     - 29,062
+     - 630
+     - 630
+     - 24,066
+     - 509
+     - 509
+   * - ``g_dir[0].u_ingress``
+     - 19,051
+     - 787
+     - 208
+     - 11,529
+     - 831
+     - 348
+   * - ``g_dir[1].u_ingress``
+     - 18,516
+     - 741
+     - 195
+     - 11,663
+     - 888
+     - 327
+   * - ``u_keymgr.u_unwrap``
+     - 17,297
+     - 573
+     - 280
+     - 17,297
+     - 603
+     - 269
+   * - ``sj_top``
+     - 12,518
+     - 576
+     - 576
+     - 8,904
+     - 576
+     - 576
+   * - ``u_keymgr.u_port_enc``
+     - 11,573
+     - 366
+     - 366
+     - 1,693
+     - 549
+     - 549
+   * - ``u_keymgr.u_port_dec``
+     - 11,573
+     - 361
+     - 361
+     - 1,693
+     - 599
+     - 599
+   * - ``u_keymgr.u_port_twk``
+     - 11,573
+     - 425
+     - 425
+     - 1,693
+     - 719
+     - 719
+   * - ``g_dir[1].u_egress.u_buf``
+     - 10,863
+     - 677
+     - 677
+     - 3,318
+     - 1021
+     - 1021
+   * - ``g_dir[0].u_egress.u_buf``
+     - 10,863
+     - 666
+     - 666
+     - 3,318
+     - 1021
+     - 1021
+   * - ``u_ctx.u_intake``
+     - 9,166
+     - 786
+     - 512
+     - 5,481
+     - 667
+     - 472
+   * - ``g_dir[1].u_egress.u_pack``
+     - 7,948
+     - 815
+     - 815
+     - 3,008
+     - 1074
+     - 1074
+   * - ``g_dir[0].u_egress.u_pack``
+     - 7,920
+     - 824
+     - 824
+     - 3,008
+     - 1074
+     - 1074
    * - ``g_dir[1].u_egress``
      - 4,836
-     - 826
+     - 889
      - 585
      - 3,392
-     - 894
+     - 978
      - 562
-   * - ``u_keymgr.u_port_enc``
-     - 10,381
-     - 149
-     - 149
-     - 1,564
-     - 547
-     - 547
-   * - ``g_dir[1].u_seq``
-     - 40,921
-     - 660
-     - 660
-     - 24,513
-     - 758
-     - 758
-   * - ``g_dir[1].u_ingress``
-     - 18,785
-     - 606
-     - 291
-     - 10,867
-     - 669
-     - 243
    * - ``g_dir[0].u_egress``
      - 4,825
-     - 826
+     - 876
      - 585
      - 3,406
-     - 894
+     - 978
      - 562
-   * - ``u_ctx.u_intake``
-     - 9,126
-     - 334
-     - 334
-     - 5,722
-     - 204
-     - 204
-   * - ``g_dir[0].u_seq``
-     - 39,218
-     - 717
-     - 717
-     - 24,087
-     - 790
-     - 790
-   * - ``g_dir[0].u_ingress``
-     - 18,397
-     - 601
-     - 310
-     - 11,233
-     - 683
-     - 235
-   * - ``sj_top``
-     - 12,706
-     - 361
-     - 361
-     - 8,957
-     - 420
-     - 420
    * - ``total``
-     - 1,108,882
+     - 1,118,495
      - n/a
      - n/a
-     - 504,182
+     - 503,343
      - n/a
      - n/a
 
 Both builds meet 1739 ps with every path, port paths included, and leave no
-memory over 4,096 bits. The large build's worst slack is +86 ps (the
-encrypt lane, 34 levels from the key read port into round 1), the small
-build's +42 ps (the decrypt lane, 35 levels), and the total negative slack
-is 0 in both. The large build is 1,108,882 cells and 169,802 um2 with 94
-macros, the small build 504,182 cells and 79,141 um2 with 48 macros. These
-figures come from ``syn/synth.tcl`` and ``syn/sta.tcl``, the scripts of
-``make synth``, run for the two builds side by side.
+memory over 4,096 bits. The large build's worst slack is +67 ps (a decrypt
+lane, 33 levels from the key read port into round 1), the small build's
++91 ps (the decrypt lane, 33 levels), and the total negative slack is 0 in
+both. The large build is 1,118,495 cells and 171,063 um2 with 94 macros,
+the small build 503,343 cells and 79,259 um2 with 48 macros. These figures
+come from ``syn/synth.tcl`` and ``syn/sta.tcl``, the scripts of
+``make synth``, run for the two builds side by side (2.5 hours for the
+large build, 1.5 for the small, on a shared machine).
 
-These figures are from the RTL before the planner, repacker and ``irq``
-changes of review finding DR19. After those changes the small build was
-synthesized again with the same scripts: worst slack +91 ps, total
-negative slack 0, 503,170 cells and 48 macros, no memory over 4,096 bits.
-The large build's run was stopped unfinished to free memory for the
-layouts, so its figures in the table are not yet of the present RTL. The
-small build's run came before the planner's header skid and segment queue
-change, so neither build has been synthesized on the present RTL.
+The runs read the RTL of the planner's header skid and segment queue
+(review finding DR20), before the planner's segment builder and stealing
+count moved into ``sj_planner_seg`` and ``sj_planner_count``. That move
+changed no logic: eqy proved the planner before and after it equivalent
+for 64 and 256 contexts in both directions, and ``make elab`` counts the
+same cells and flops for ``sj_top`` before and after.
 
 The paths that failed in the run before, and their fixes in the RTL:
 

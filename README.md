@@ -97,7 +97,7 @@ with any data, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,170 cells | +86 ps, 1,108,882 cells, on the RTL before the review finding DR19 was fixed (not yet run since) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,343 cells | +67 ps, 1,118,495 cells | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 612 of 614 lines (99.7%), 826 of 826 branches, with 12 waived points | | `make coverage` |
@@ -118,9 +118,6 @@ costs its direction about one cipher latency of idle slots.
   but have no routed figures: the ingress run was killed for lack of memory
   and the others had not finished routing. `doc/implementation.rst` gives
   the stages and the paths fixed on the way.
-- `make synth` for the large build has not been run since the planner,
-  repacker and `irq` changes, so its figures are of the RTL before them. The
-  small build was run again and meets 1739 ps (+91 ps).
 - `make formal` fails because the top-level order and no-plaintext proof
   at 4 contexts and 2 slots does not finish: no counterexample up to cycle
   40, while a whole I/O needs about 80 cycles, and it was stopped after 36
