@@ -482,11 +482,12 @@ before the minimum input delay was raised from 30 ps to 100 ps, which only
 made their hold checks harder, and egress also had ``rst_n`` driven by a
 ``BUFx2``.
 
-All six entries of the default list were laid out again, two or three
-cores each on a shared machine. The ``sj_ctx`` run came before the
-planner's header skid and segment queue change, which touches no other
-unit, so the other five runs are of the present RTL. The worst slow-corner
-setup slack at each stage, as the flow reports it:
+All six entries of the default list were laid out again on the present
+RTL, two or three cores each on a machine shared with the syntheses and
+CI. The ``sj_ctx`` run read the planner before its segment builder and
+stealing count moved into modules of their own, which eqy proved
+equivalent. The worst slow-corner setup slack at each stage, as the flow
+reports it:
 
 .. list-table::
    :header-rows: 1
@@ -502,13 +503,13 @@ setup slack at each stage, as the flow reports it:
      - -62.9
      - -80.9
      - 0
-     - not finished
+     - ENC_ROUTED
    * - ``sj_aes_dec_round`` (round 1)
      - 10,281
      - -102.5
      - -128.9
      - 0
-     - not finished
+     - passes
    * - ``sj_egress`` (small)
      - 9,569
      - 0
@@ -520,36 +521,70 @@ setup slack at each stage, as the flow reports it:
      - 0
      - 0
      - 0
-     - killed for memory
+     - stopped in the third router pass
    * - ``sj_regs``
      - 31,822
      - 0
      - 0
      - 0
-     - not finished
+     - stopped in the first router pass
    * - ``sj_ctx``
-     - 36,148
-     - 0
-     - -85.3
-     - -358.6
-     - stopped
+     - 36,739
+     - +14.7
+     - +65.3
+     - +35.0
+     - CTX_ROUTED
 
-The egress run passes sign-off with 10,159 cells and 3 macros (2,211 um2):
-setup +383.4 ps and hold +22.0 ps at the slow corner, setup +629.8 ps and
-hold +3.3 ps at the fast corner, every net routed and no router DRC
-violation. Its final netlist passes the gate-level reset check below. The
-ingress run was killed by the kernel for lack of memory during detailed
-routing, with four other layouts, a synthesis and CI sharing 23 GB, and the
-``sj_ctx`` run was stopped after clock tree synthesis to make room, since it
-cannot pass. The rounds and ``sj_regs`` had not finished detailed routing
-when this was written.
+The runs that pass sign-off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted nets
+   * - ``sj_aes_dec_round`` (round 1)
+     - large
+     - 12,741
+     - 1,594
+     - 11.3
+     - 14.3
+     - 485.8
+     - 44.8
+     - 0
+     - 0
+   * - ``sj_egress``
+     - small
+     - 10,159 and 3 macros
+     - 2,211
+     - 383.4
+     - 22.0
+     - 629.8
+     - 3.3
+     - 0
+     - 0
+PASS_ROWS
+The egress netlist also passes the gate-level reset check below.
+
+The other runs did not finish, because the detailed router needs 7 to 13 GB
+for these units and the machine has 23 GB. ``sj_regs`` was stopped at 80%
+of the router's first pass (12,491 violations open, 1 hour 48 minutes in)
+to make room for ``sj_ctx``, and ``sj_ingress`` was stopped in its third
+pass with 637 violations open when CI started. NOT_FINISHED
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 400 ps in these units,
 while the output budget still ends at half the cycle of the ideal clock.
 So a unit's flop-to-output logic has to fit in roughly 450 to 600 ps,
 which ``make synth`` with its ideal clocks does not show. The runs before
-these found three such paths and one combinational input-to-output path,
+these found four such paths and one combinational input-to-output path,
 now fixed in the RTL:
 
 * ``irq`` in ``sj_regs`` (-53 ps after the clock tree) was the OR over the
@@ -562,18 +597,19 @@ now fixed in the RTL:
   flop. ``sj_ctx`` now offers the segment from flops and ``sj_top`` passes
   it in the cycle its header is taken, and the tweak request leaves a skid
   buffer (review finding DR19).
+* ``ctx_ing_hdr_ready`` (-358.6 ps after the clock tree) came from the
+  planner's read stage through the context lookup behind ``read_go``, and
+  the segment offer sat at 0 ps behind the segment queue's read
+  multiplexer. The planner now takes headers through a one-entry skid
+  (``sj_ready_skid``) whose empty flag is the ready, and the segment queue
+  keeps its head in entry 0 (``sj_head_fifo``), so both ports leave flops
+  (review finding DR20). The header ready now has +212.8 ps after the
+  clock tree, and the worst ``sj_ctx`` path is ``ctx_eg_hdr`` at +35.0 ps.
 
-In the run of the table above, ``sj_ctx`` failed after the clock tree by
-358.6 ps (total negative slack 678.7 ps) on ``ctx_ing_hdr_ready``, which
-the planner then derived from its read and hold stages through about 14
-levels of logic. The planner now takes its headers through a one-entry skid
-(``sj_ready_skid``) whose empty flag is the ready, so the port leaves a
-flop. A header still passes through an empty skid in the cycle it arrives,
-so the skid adds no cycle. The segment queue is now an ``sj_head_fifo``,
-which keeps its head in entry 0, so the segment port also leaves flops with
-no read multiplexer in front of it. ``sj_ctx`` has not been laid out since
-these changes, so it is not known whether ``make pnr`` passes for its
-default unit list.
+The ``sj_ctx`` run first failed detailed placement on one output buffer
+that the resizer had placed under a macro halo, out of reach of the
+placer's default search of 500 sites. ``syn/config.mk`` now lets the
+placer search 100 um for a free site.
 
 Gate-level reset check
 ----------------------

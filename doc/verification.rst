@@ -418,27 +418,8 @@ Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
 their reasons: state-case default arms that no encoding reaches, the alpha
 table's default arm, and an elaboration-time function of the scope resolver.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Tests
-     - Lines
-     - Branches
-   * - unit tests only
-     - 98.2%
-     - 99.4%
-   * - small build only
-     - 97.9%
-     - 98.5%
-   * - large build only
-     - 91.4%
-     - 94.3%
-   * - all, before waivers
-     - 517 of 525 (98.5%)
-     - 684 of 688 (99.4%)
-   * - all, 12 points waived
-     - 517 of 517 (100%)
-     - 684 of 684 (100%)
-
-These figures were measured by ``make coverage``. A whole ``.ci/run`` on
-two cores takes about 49 minutes, most of it building the models.
+In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
+618 lines (99.7%) and 840 of 840 branches (100%) over ``rtl/``, with 12
+points waived, and the one cover property was hit. The two lines left are
+in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
+large build) were measured on an earlier RTL and are not repeated here.
