@@ -503,7 +503,7 @@ reports it:
      - -62.9
      - -80.9
      - 0
-     - ENC_ROUTED
+     - passes
    * - ``sj_aes_dec_round`` (round 1)
      - 10,281
      - -102.5
@@ -533,7 +533,7 @@ reports it:
      - +14.7
      - +65.3
      - +35.0
-     - CTX_ROUTED
+     - not finished
 
 The runs that pass sign-off:
 
@@ -570,14 +570,27 @@ The runs that pass sign-off:
      - 3.3
      - 0
      - 0
-PASS_ROWS
+   * - ``sj_aes_enc_round`` (round 1)
+     - large
+     - 13,279
+     - 1,619
+     - 45.0
+     - 9.1
+     - 500.6
+     - 45.1
+     - 0
+     - 0
+
 The egress netlist also passes the gate-level reset check below.
 
-The other runs did not finish, because the detailed router needs 7 to 13 GB
-for these units and the machine has 23 GB. ``sj_regs`` was stopped at 80%
-of the router's first pass (12,491 violations open, 1 hour 48 minutes in)
-to make room for ``sj_ctx``, and ``sj_ingress`` was stopped in its third
-pass with 637 violations open when CI started. NOT_FINISHED
+The other runs did not finish, because the detailed router needs 7 to 14 GB
+for these units and the machine has 23 GB. ``sj_regs`` was stopped at 80% of
+the router's first pass (12,491 violations open, 1 hour 48 minutes in) to
+make room for ``sj_ctx``, and ``sj_ingress`` was stopped in its third pass
+with 637 violations open when CI started. The ``sj_ctx`` route still had
+1,656 violations open after its second router pass, with the router at 13.9
+GB, and had not finished. So ``make pnr`` has not yet passed for its default
+unit list.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 400 ps in these units,
@@ -637,9 +650,8 @@ What was not run
 * Only round 1 of each lane was laid out. The other rounds differ in the
   key schedule constants and in the AES-128 and AES-256 bypass logic.
 * ``sj_xts_seq``, ``sj_scope``, ``sj_tweak_gen`` and ``sj_keymgr`` were
-  not laid out, and ``sj_regs`` and ``sj_ctx`` were not routed.
-* ``sj_ctx`` was not laid out, and neither build was synthesized, after the
-  planner's header skid and segment queue change.
+  not laid out, and ``sj_regs``, ``sj_ingress`` and ``sj_ctx`` were not
+  routed to the end on the present RTL.
 * The synthesized netlist has not been run through a top-level test. The
   gate-level check covers egress only.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.

@@ -109,15 +109,14 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- `make pnr` does not pass for its default unit list. `sj_ctx` fails setup
-  after clock tree synthesis by 358.6 ps on `ctx_ing_hdr_ready`, which comes
-  from about 14 levels of logic behind the planner's read and hold stages
-  and also carries the launch clock's insertion delay. It must leave a flop.
-  On the present RTL `sj_egress` (small) passes sign-off, and the AES
-  rounds, `sj_ingress` and `sj_regs` met setup through clock tree synthesis
-  but have no routed figures: the ingress run was killed for lack of memory
-  and the others had not finished routing. `doc/implementation.rst` gives
-  the stages and the paths fixed on the way.
+- `make pnr` has not passed for its default unit list. On the present RTL
+  the two AES rounds and `sj_egress` (small) pass sign-off, and `sj_ctx`
+  meets setup after clock tree synthesis (+35.0 ps, TNS 0). The detailed
+  routes of `sj_ctx`, `sj_ingress` and `sj_regs` have not finished: the
+  router takes 7 to 14 GB for these units on a 23 GB machine, so they could
+  not run side by side, and `sj_regs` still had 12,491 violations open at
+  80% of its first pass. `doc/implementation.rst` gives the stages and the
+  paths fixed on the way.
 - `make formal` fails because the top-level order and no-plaintext proof
   at 4 contexts and 2 slots does not finish: no counterexample up to cycle
   40, while a whole I/O needs about 80 cycles, and it was stopped after 36
