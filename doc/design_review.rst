@@ -192,8 +192,8 @@ exist yet says so.
        handshake, and the segment queue has a third entry so the wait costs
        no rate.
      - ``make elab`` (no input to output path at the ports of ``sj_top``),
-       ``make pnr`` (``sj_ctx``), ``unit-ctx``, ``top-small-latency``,
-       ``top-large-latency``
+       ``make pnr`` (``sj_ctx``, routing not finished), ``unit-ctx``,
+       ``top-small-latency``, ``top-large-latency``
    * - DR20
      - ``sj_ctx`` after clock tree synthesis. ``ctx_ing_hdr_ready`` came
        from the planner's read stage through the 256-way context lookup
@@ -207,6 +207,7 @@ exist yet says so.
        through an empty skid in the cycle it arrives, so the latency stays
        at 40 cycles. The segment queue keeps its head in entry 0
        (``sj_head_fifo``), so the segment port leaves flops.
-     - ``make pnr`` (``sj_ctx``), ``unit-ctx``, ``top-small-latency``,
+     - ``make pnr`` (``sj_ctx`` meets setup after clock tree synthesis,
+       routing not finished), ``unit-ctx``, ``top-small-latency``,
        ``top-large-latency``, ``top-small-throughput_small``,
        ``top-large-throughput_large_512``
