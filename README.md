@@ -101,7 +101,7 @@ with any data, or by a reset.
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 616 of 618 lines (99.7%), 840 of 840 branches, with 12 waived points | | `make coverage` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 48.5 minutes on two cores (`taskset -c 0,1`), 5,258 s of CPU time (user and system) | | `.ci/run` under `/usr/bin/time` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 46.2 minutes on two cores (`taskset -c 0,1`), 5,171 s of CPU time (user and system) | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
