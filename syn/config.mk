@@ -36,6 +36,11 @@ SJ_PARAMS_sj_regs = Lanes NumSlots NumCtx NumNs
 SJ_PARAMS_sj_ingress = Lanes NumCtx
 SJ_PARAMS_sj_ctx = NumCtx NumNs
 SJ_PARAMS_sj_egress = Lanes
+SJ_PARAMS_sj_scope = NumSlots NumNs
+SJ_PARAMS_sj_keymgr = NumSlots
+SJ_PARAMS_sj_cts = Lanes NumCtx
+SJ_PARAMS_sj_tweak_gen = Lanes NumCtx
+SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs
 SJ_PARAMS_sj_aes_enc_round = Round
 SJ_PARAMS_sj_aes_dec_round = Round
 SJ_Round_$(SJ_BUILD) = $(SJ_ROUND)
@@ -62,9 +67,15 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-# Floorplan
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY ?= 0.60
+# Floorplan. The register file and the context unit of the large build
+# are mostly wide multiplexers into flop arrays and records, and at 45%
+# their detailed routes did not converge, so they start sparser.
+SJ_UTILIZATION_sj_regs_large = 30
+SJ_UTILIZATION_sj_ctx_large = 35
+SJ_DENSITY_sj_regs_large = 0.50
+SJ_DENSITY_sj_ctx_large = 0.55
+export CORE_UTILIZATION ?= $(or $(SJ_UTILIZATION_$(SJ_UNIT)_$(SJ_BUILD)),45)
+export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 
 # Detailed placement may move a cell up to 100 um, because the resizer's
 # port buffers of sj_ctx can land under the macro halos, where 500 sites
