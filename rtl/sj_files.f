@@ -7,6 +7,7 @@ rtl/common/sj_skid.sv
 rtl/common/sj_ready_skid.sv
 rtl/common/sj_head_fifo.sv
 rtl/common/sj_rec_wbuf.sv
+rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
 rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv

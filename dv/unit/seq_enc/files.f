@@ -2,6 +2,7 @@ rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/aes/sj_aes_pkg.sv
+rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
 rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv

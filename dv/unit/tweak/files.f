@@ -1,6 +1,7 @@
 rtl/sj_pkg.sv
 rtl/common/sj_fifo.sv
 rtl/aes/sj_aes_pkg.sv
+rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
 rtl/aes/sj_lane_ctl.sv
 rtl/aes/sj_aes_enc_round.sv
