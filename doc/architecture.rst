@@ -77,10 +77,11 @@ Units
    * - XTS lane sequencer
      - ``sj_xts_seq``
      - tweak per piece, key read, pre- and post-XOR, egress credits, tweak
-       record, the cipher lanes of its direction
+       record, issue into the cipher lanes of its direction
    * - AES lanes
      - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
-     - forward and inverse cipher, 28 stages, key per block
+     - forward and inverse cipher, 28 stages, key per block, placed in
+       ``sj_top`` beside the sequencer of their direction
    * - ciphertext stealing
      - ``sj_cts``
      - steal record, the held block of each context, recombined blocks sent
@@ -205,6 +206,14 @@ Lane slot for tweaks (``twk_seq_lane_*``)
    A valid request takes the write lane's input in that same cycle and the
    sequencer issues no data there. The raw cipher output comes back on
    ``seq_twk_lane_*`` exactly ``LaneLatency`` cycles later.
+
+Lane input and output (``seq_lane_*``, ``lane_seq_*``)
+   Each sequencer drives the inputs of its direction's lanes on ``seq_lane_*``
+   (valid, block, key, key size and a ``lane_tag_t``) and takes their outputs
+   on ``lane_seq_*``. There is no ready. A valid input leaves the lane exactly
+   ``LaneLatency`` cycles later with its tag. The lanes are instantiated in
+   ``sj_top`` rather than in the sequencer, so that the sequencer can be laid
+   out as a unit of its own.
 
 Finished pieces (``seq_cts_*``)
    The sequencer sends up to ``Lanes`` finished pieces a cycle to the
@@ -473,7 +482,8 @@ sequencer finds the record already failed.
 XTS lane sequencer
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer is a three-stage pipeline in front of free-running lanes.
+The sequencer is a three-stage pipeline in front of free-running lanes,
+which sit beside it in ``sj_top``.
 Stage 0 takes a group only when it holds a credit for every piece, the tweak
 queue has the entry a ``tq_pop`` group needs, and no tweak-slot request holds
 the issue stage. It pops the queue and reads the tweak record for a chunk's

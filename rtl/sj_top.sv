@@ -248,6 +248,15 @@ module sj_top
 
   // Data path, one per direction
   for (genvar dir = 0; dir < 2; dir++) begin : g_dir
+    logic      [Lanes-1:0]             seq_lane_valid;
+    logic      [Lanes-1:0][BlockW-1:0] seq_lane_block;
+    logic      [Lanes-1:0][  KeyW-1:0] seq_lane_key;
+    logic      [Lanes-1:0]             seq_lane_key256;
+    lane_tag_t [Lanes-1:0]             seq_lane_tag;
+    logic      [Lanes-1:0]             lane_seq_valid;
+    logic      [Lanes-1:0][BlockW-1:0] lane_seq_block;
+    lane_tag_t [Lanes-1:0]             lane_seq_tag;
+
     sj_ingress #(
         .Lanes (Lanes),
         .NumCtx(NumCtx)
@@ -307,6 +316,14 @@ module sj_top
         .twk_seq_lane_key256 (twk_seq_lane_key256),
         .seq_twk_lane_valid  (unused_twk_lane_valid[dir]),
         .seq_twk_lane_block  (unused_twk_lane_block[dir]),
+        .seq_lane_valid      (seq_lane_valid),
+        .seq_lane_block      (seq_lane_block),
+        .seq_lane_key        (seq_lane_key),
+        .seq_lane_key256     (seq_lane_key256),
+        .seq_lane_tag        (seq_lane_tag),
+        .lane_seq_valid      (lane_seq_valid),
+        .lane_seq_block      (lane_seq_block),
+        .lane_seq_tag        (lane_seq_tag),
         .seq_cts_valid       (seq_cts_valid[dir]),
         .seq_cts_piece       (seq_cts_piece[dir]),
         .cts_seq_recomb_valid(cts_seq_recomb_valid[dir]),
@@ -318,6 +335,41 @@ module sj_top
         .seq_reg_err_valid   (seq_reg_err_valid[dir]),
         .seq_reg_err         (seq_reg_err[dir])
     );
+
+    // AES lanes of the direction
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      if (dir == DirDec) begin : g_dec
+        sj_aes_dec_lane #(
+            .TagW(LaneTagW)
+        ) u_lane (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_lane_valid[lane]),
+            .in_block (seq_lane_block[lane]),
+            .in_key   (seq_lane_key[lane]),
+            .in_key256(seq_lane_key256[lane]),
+            .in_tag   (seq_lane_tag[lane]),
+            .out_valid(lane_seq_valid[lane]),
+            .out_block(lane_seq_block[lane]),
+            .out_tag  (lane_seq_tag[lane])
+        );
+      end else begin : g_enc
+        sj_aes_enc_lane #(
+            .TagW(LaneTagW)
+        ) u_lane (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_lane_valid[lane]),
+            .in_block (seq_lane_block[lane]),
+            .in_key   (seq_lane_key[lane]),
+            .in_key256(seq_lane_key256[lane]),
+            .in_tag   (seq_lane_tag[lane]),
+            .out_valid(lane_seq_valid[lane]),
+            .out_block(lane_seq_block[lane]),
+            .out_tag  (lane_seq_tag[lane])
+        );
+      end
+    end
 
     sj_cts #(
         .Lanes (Lanes),

@@ -40,10 +40,17 @@ SJ_PARAMS_sj_scope = NumSlots NumNs
 SJ_PARAMS_sj_keymgr = NumSlots
 SJ_PARAMS_sj_cts = Lanes NumCtx
 SJ_PARAMS_sj_tweak_gen = Lanes NumCtx
-SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs
+SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs Decrypt TweakSlot
 SJ_PARAMS_sj_aes_enc_round = Round
 SJ_PARAMS_sj_aes_dec_round = Round
 SJ_Round_$(SJ_BUILD) = $(SJ_ROUND)
+
+# A sequencer is laid out one direction at a time, the write direction unless
+# SJ_DECRYPT is 1. The small build's write direction carries the tweak slot.
+SJ_DECRYPT ?= 0
+SJ_Decrypt_$(SJ_BUILD) = $(SJ_DECRYPT)
+SJ_TweakSlot_large = 0
+SJ_TweakSlot_small = $(if $(filter 1,$(SJ_DECRYPT)),0,1)
 export VERILOG_TOP_PARAMS = $(foreach name,$(SJ_PARAMS_$(SJ_UNIT)),$(name) $(SJ_$(name)_$(SJ_BUILD)))
 
 # Memory macros

@@ -204,5 +204,9 @@ bind sj_xts_seq sj_xts_seq_chk #(
     .issue_key_need(s2_q.key_need),
     .issue_slot    (s2_q.slot),
     .recomb_slot   (side_rec_q.slot),
+    .lane_in_valid (seq_lane_valid),
+    .lane_in_block (seq_lane_block),
+    .lane_in_key   (seq_lane_key),
+    .lane_in_tag   (seq_lane_tag),
     .*
 );

@@ -2,11 +2,11 @@
 // egress credits and tweak queue entry are claimed and the tweak record is read
 // for a chunk's first group. Stage 1 settles the unit state (record, queue
 // entry, scope check), reads the key and XORs the tweak in, and stage 2 checks
-// the key response and issues into the lanes. The tweak rides a delay line
-// beside each lane and is XORed again at the lane output. A unit's tail goes
-// through the lane as an empty marker while we keep its bytes, and the
-// recombined block that the stealing unit sends back is issued alone on lane 0
-// before anything else of the direction.
+// the key response and issues into the lanes, which sit beside us in sj_top.
+// The tweak rides a delay line beside each lane and is XORed again at the lane
+// output. A unit's tail goes through the lane as an empty marker while we keep
+// its bytes, and the recombined block that the stealing unit sends back is
+// issued alone on lane 0 before anything else of the direction.
 module sj_xts_seq
   import sj_pkg::*;
 #(
@@ -54,6 +54,16 @@ module sj_xts_seq
     input  logic              twk_seq_lane_key256,
     output logic              seq_twk_lane_valid,
     output logic [BlockW-1:0] seq_twk_lane_block,
+
+    // Lane requests and results
+    output logic      [Lanes-1:0]             seq_lane_valid,
+    output logic      [Lanes-1:0][BlockW-1:0] seq_lane_block,
+    output logic      [Lanes-1:0][  KeyW-1:0] seq_lane_key,
+    output logic      [Lanes-1:0]             seq_lane_key256,
+    output lane_tag_t [Lanes-1:0]             seq_lane_tag,
+    input  logic      [Lanes-1:0]             lane_seq_valid,
+    input  logic      [Lanes-1:0][BlockW-1:0] lane_seq_block,
+    input  lane_tag_t [Lanes-1:0]             lane_seq_tag,
 
     // Finished pieces, recombined blocks and returned credits
     output logic       [  Lanes-1:0] seq_cts_valid,
@@ -171,14 +181,6 @@ module sj_xts_seq
   logic [Lanes-1:0] issue_fail;
   logic [Lanes-1:0][BlockW-1:0] issue_tweak;
   logic [Lanes-1:0][BlockW-1:0] issue_block;
-  logic [Lanes-1:0] lane_in_valid;
-  logic [Lanes-1:0][BlockW-1:0] lane_in_block;
-  logic [Lanes-1:0][KeyW-1:0] lane_in_key;
-  logic [Lanes-1:0] lane_in_key256;
-  lane_tag_t [Lanes-1:0] lane_in_tag;
-  logic [Lanes-1:0] lane_out_valid;
-  logic [Lanes-1:0][BlockW-1:0] lane_out_block;
-  lane_tag_t [Lanes-1:0] lane_out_tag;
   logic [Lanes-1:0][BlockW-1:0] lane_out_tweak;
 
   logic [Lanes-1:0] eg_valid_q;
@@ -550,69 +552,37 @@ module sj_xts_seq
         : s2_q.lane[lane].tweak;
 
     always_comb begin
-      lane_in_valid[lane] = issue_valid[lane];
-      lane_in_block[lane] = marker ? '0 : s2_q.lane[lane].block;
-      lane_in_key[lane] = marker ? '0 : km_seq_key.key;
-      lane_in_key256[lane] = s2_q.key256;
-      lane_in_tag[lane].ctx = s2_q.ctx;
-      lane_in_tag[lane].bytes = s2_q.lane[lane].bytes;
-      lane_in_tag[lane].fail = piece_fail;
-      lane_in_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
-      lane_in_tag[lane].hold = s2_q.lane[lane].hold;
-      lane_in_tag[lane].tail = s2_q.lane[lane].tail;
-      lane_in_tag[lane].recomb = 1'b0;
-      lane_in_tag[lane].tweak = 1'b0;
+      seq_lane_valid[lane] = issue_valid[lane];
+      seq_lane_block[lane] = marker ? '0 : s2_q.lane[lane].block;
+      seq_lane_key[lane] = marker ? '0 : km_seq_key.key;
+      seq_lane_key256[lane] = s2_q.key256;
+      seq_lane_tag[lane].ctx = s2_q.ctx;
+      seq_lane_tag[lane].bytes = s2_q.lane[lane].bytes;
+      seq_lane_tag[lane].fail = piece_fail;
+      seq_lane_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
+      seq_lane_tag[lane].hold = s2_q.lane[lane].hold;
+      seq_lane_tag[lane].tail = s2_q.lane[lane].tail;
+      seq_lane_tag[lane].recomb = 1'b0;
+      seq_lane_tag[lane].tweak = 1'b0;
       if ((lane == 0) && recomb_take) begin
-        lane_in_valid[lane] = 1'b1;
-        lane_in_block[lane] = recomb_piece_fail ? '0 : recomb_pre_q;
-        lane_in_key[lane] = recomb_piece_fail ? '0 : km_seq_key.key;
-        lane_in_key256[lane] = side_rec_q.key256;
-        lane_in_tag[lane] = '0;
-        lane_in_tag[lane].ctx = side_ctx_q;
-        lane_in_tag[lane].bytes = FullBytes;
-        lane_in_tag[lane].fail = recomb_piece_fail;
-        lane_in_tag[lane].recomb = 1'b1;
+        seq_lane_valid[lane] = 1'b1;
+        seq_lane_block[lane] = recomb_piece_fail ? '0 : recomb_pre_q;
+        seq_lane_key[lane] = recomb_piece_fail ? '0 : km_seq_key.key;
+        seq_lane_key256[lane] = side_rec_q.key256;
+        seq_lane_tag[lane] = '0;
+        seq_lane_tag[lane].ctx = side_ctx_q;
+        seq_lane_tag[lane].bytes = FullBytes;
+        seq_lane_tag[lane].fail = recomb_piece_fail;
+        seq_lane_tag[lane].recomb = 1'b1;
       end
       if (TweakSlot && (lane == 0) && twk_seq_lane_valid) begin
-        lane_in_valid[lane] = 1'b1;
-        lane_in_block[lane] = twk_seq_lane_block;
-        lane_in_key[lane] = twk_seq_lane_key;
-        lane_in_key256[lane] = twk_seq_lane_key256;
-        lane_in_tag[lane] = '0;
-        lane_in_tag[lane].tweak = 1'b1;
+        seq_lane_valid[lane] = 1'b1;
+        seq_lane_block[lane] = twk_seq_lane_block;
+        seq_lane_key[lane] = twk_seq_lane_key;
+        seq_lane_key256[lane] = twk_seq_lane_key256;
+        seq_lane_tag[lane] = '0;
+        seq_lane_tag[lane].tweak = 1'b1;
       end
-    end
-
-    if (Decrypt) begin : g_dec
-      sj_aes_dec_lane #(
-          .TagW(LaneTagW)
-      ) u_lane (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (lane_in_valid[lane]),
-          .in_block (lane_in_block[lane]),
-          .in_key   (lane_in_key[lane]),
-          .in_key256(lane_in_key256[lane]),
-          .in_tag   (lane_in_tag[lane]),
-          .out_valid(lane_out_valid[lane]),
-          .out_block(lane_out_block[lane]),
-          .out_tag  (lane_out_tag[lane])
-      );
-    end else begin : g_enc
-      sj_aes_enc_lane #(
-          .TagW(LaneTagW)
-      ) u_lane (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (lane_in_valid[lane]),
-          .in_block (lane_in_block[lane]),
-          .in_key   (lane_in_key[lane]),
-          .in_key256(lane_in_key256[lane]),
-          .in_tag   (lane_in_tag[lane]),
-          .out_valid(lane_out_valid[lane]),
-          .out_block(lane_out_block[lane]),
-          .out_tag  (lane_out_tag[lane])
-      );
     end
 
     // Tweak delay line beside the lane
@@ -645,22 +615,22 @@ module sj_xts_seq
       if (!rst_n) begin
         eg_valid_q[lane] <= 1'b0;
       end else begin
-        eg_valid_q[lane] <= lane_out_valid[lane] && !lane_out_tag[lane].tweak;
+        eg_valid_q[lane] <= lane_seq_valid[lane] && !lane_seq_tag[lane].tweak;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (lane_out_valid[lane] && !lane_out_tag[lane].tweak) begin
-        eg_piece_q[lane].data <= lane_out_tag[lane].fail ? '0
-            : (lane_out_tag[lane].tail ? side_tail_q
-            : (lane_out_block[lane] ^ lane_out_tweak[lane]));
-        eg_piece_q[lane].bytes <= lane_out_tag[lane].bytes;
-        eg_piece_q[lane].ctx <= lane_out_tag[lane].ctx;
-        eg_piece_q[lane].fail <= lane_out_tag[lane].fail;
-        eg_piece_q[lane].chunk_last <= lane_out_tag[lane].chunk_last;
-        eg_piece_q[lane].hold <= lane_out_tag[lane].hold;
-        eg_piece_q[lane].tail <= lane_out_tag[lane].tail;
-        eg_piece_q[lane].recomb <= lane_out_tag[lane].recomb;
+      if (lane_seq_valid[lane] && !lane_seq_tag[lane].tweak) begin
+        eg_piece_q[lane].data <= lane_seq_tag[lane].fail ? '0
+            : (lane_seq_tag[lane].tail ? side_tail_q
+            : (lane_seq_block[lane] ^ lane_out_tweak[lane]));
+        eg_piece_q[lane].bytes <= lane_seq_tag[lane].bytes;
+        eg_piece_q[lane].ctx <= lane_seq_tag[lane].ctx;
+        eg_piece_q[lane].fail <= lane_seq_tag[lane].fail;
+        eg_piece_q[lane].chunk_last <= lane_seq_tag[lane].chunk_last;
+        eg_piece_q[lane].hold <= lane_seq_tag[lane].hold;
+        eg_piece_q[lane].tail <= lane_seq_tag[lane].tail;
+        eg_piece_q[lane].recomb <= lane_seq_tag[lane].recomb;
       end
     end
   end
@@ -670,8 +640,8 @@ module sj_xts_seq
 
   // Raw tweak encryptions go back to the generator
   if (TweakSlot) begin : g_tweak_slot
-    assign seq_twk_lane_valid = lane_out_valid[0] && lane_out_tag[0].tweak;
-    assign seq_twk_lane_block = lane_out_block[0];
+    assign seq_twk_lane_valid = lane_seq_valid[0] && lane_seq_tag[0].tweak;
+    assign seq_twk_lane_block = lane_seq_block[0];
   end else begin : g_no_tweak_slot
     logic unused_tweak_slot;
     assign seq_twk_lane_valid = 1'b0;

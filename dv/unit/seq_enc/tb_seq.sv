@@ -1,5 +1,5 @@
-// Two sequencers with the small and the large build's parameters, with every
-// struct field brought out flat and indexed by instance
+// Two sequencers with the small and the large build's parameters and their
+// lanes, with every struct field brought out flat and indexed by instance
 module tb_seq
   import sj_pkg::*;
 #(
@@ -103,6 +103,14 @@ module tb_seq
     seq_piece_t [Lanes-1:0] seq_eg_piece;
     logic seq_err_valid;
     err_rpt_t err;
+    logic [Lanes-1:0] seq_lane_valid;
+    logic [Lanes-1:0][BlockW-1:0] seq_lane_block;
+    logic [Lanes-1:0][KeyW-1:0] seq_lane_key;
+    logic [Lanes-1:0] seq_lane_key256;
+    lane_tag_t [Lanes-1:0] seq_lane_tag;
+    logic [Lanes-1:0] lane_seq_valid;
+    logic [Lanes-1:0][BlockW-1:0] lane_seq_block;
+    lane_tag_t [Lanes-1:0] lane_seq_tag;
 
     assign group.ctx = grp_ctx[dut];
     assign group.chunk_first = grp_chunk_first[dut];
@@ -202,6 +210,14 @@ module tb_seq
         .twk_seq_lane_key256 (tl_key256[dut]),
         .seq_twk_lane_valid  (tlo_valid[dut]),
         .seq_twk_lane_block  (tlo_block[dut]),
+        .seq_lane_valid      (seq_lane_valid),
+        .seq_lane_block      (seq_lane_block),
+        .seq_lane_key        (seq_lane_key),
+        .seq_lane_key256     (seq_lane_key256),
+        .seq_lane_tag        (seq_lane_tag),
+        .lane_seq_valid      (lane_seq_valid),
+        .lane_seq_block      (lane_seq_block),
+        .lane_seq_tag        (lane_seq_tag),
         .seq_cts_valid       (seq_eg_valid),
         .seq_cts_piece       (seq_eg_piece),
         .cts_seq_recomb_valid(recomb_valid[dut]),
@@ -213,6 +229,40 @@ module tb_seq
         .seq_reg_err_valid   (seq_err_valid),
         .seq_reg_err         (err)
     );
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      if (Decrypt) begin : g_dec
+        sj_aes_dec_lane #(
+            .TagW(LaneTagW)
+        ) u_lane (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_lane_valid[lane]),
+            .in_block (seq_lane_block[lane]),
+            .in_key   (seq_lane_key[lane]),
+            .in_key256(seq_lane_key256[lane]),
+            .in_tag   (seq_lane_tag[lane]),
+            .out_valid(lane_seq_valid[lane]),
+            .out_block(lane_seq_block[lane]),
+            .out_tag  (lane_seq_tag[lane])
+        );
+      end else begin : g_enc
+        sj_aes_enc_lane #(
+            .TagW(LaneTagW)
+        ) u_lane (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_lane_valid[lane]),
+            .in_block (seq_lane_block[lane]),
+            .in_key   (seq_lane_key[lane]),
+            .in_key256(seq_lane_key256[lane]),
+            .in_tag   (seq_lane_tag[lane]),
+            .out_valid(lane_seq_valid[lane]),
+            .out_block(lane_seq_block[lane]),
+            .out_tag  (lane_seq_tag[lane])
+        );
+      end
+    end
   end
 
 endmodule
