@@ -1,12 +1,13 @@
-# OpenROAD flow configuration for ASAP7. SJ_UNIT picks the block and SJ_BUILD
-# the parameter set of the large or small build.
+# OpenROAD flow configuration for ASAP7. SJ_UNIT picks the block, SJ_BUILD
+# the parameter set of the large or small build, and SJ_VARIANT the round of
+# an AES round unit or the direction (enc or dec) of a sequencer.
 SJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SJ_UNIT ?= sj_top
 SJ_BUILD ?= large
-SJ_ROUND ?= 1
+SJ_VARIANT ?=
 
 export DESIGN_NAME = $(SJ_UNIT)
-export DESIGN_NICKNAME = storsjon_$(SJ_UNIT)_$(SJ_BUILD)$(if $(filter %_round,$(SJ_UNIT)),_$(SJ_ROUND))
+export DESIGN_NICKNAME = storsjon_$(SJ_UNIT)_$(SJ_BUILD)$(if $(SJ_VARIANT),_$(SJ_VARIANT))
 export PLATFORM = asap7
 
 # Sources, with the macro RAM wrappers of syn/asap7 in place of the behavioural ones
@@ -21,7 +22,7 @@ export VERILOG_FILES = $(SJ_ROOT)/rtl/sj_pkg.sv \
 export SDC_FILE = $(SJ_ROOT)/syn/constraint.sdc
 
 # Build parameters, applied to whichever of them the top has. An AES lane is
-# laid out one round at a time (SJ_ROUND), because a whole lane of about
+# laid out one round at a time (SJ_VARIANT), because a whole lane of about
 # 130,000 cells is far past the 40,000 cells that one layout run may take.
 SJ_Lanes_large = 2
 SJ_NumSlots_large = 256
@@ -43,11 +44,11 @@ SJ_PARAMS_sj_tweak_gen = Lanes NumCtx
 SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs Decrypt TweakSlot
 SJ_PARAMS_sj_aes_enc_round = Round
 SJ_PARAMS_sj_aes_dec_round = Round
-SJ_Round_$(SJ_BUILD) = $(SJ_ROUND)
+SJ_Round_$(SJ_BUILD) = $(or $(SJ_VARIANT),1)
 
 # A sequencer is laid out one direction at a time, the write direction unless
-# SJ_DECRYPT is 1. The small build's write direction carries the tweak slot.
-SJ_DECRYPT ?= 0
+# the variant is dec. The small build's write direction carries the tweak slot.
+SJ_DECRYPT := $(if $(filter dec,$(SJ_VARIANT)),1,0)
 SJ_Decrypt_$(SJ_BUILD) = $(SJ_DECRYPT)
 SJ_TweakSlot_large = 0
 SJ_TweakSlot_small = $(if $(filter 1,$(SJ_DECRYPT)),0,1)

@@ -1,6 +1,6 @@
 #!/bin/bash
 # Lay out each unit with the OpenROAD flow, one after another, and collect
-# the sign-off figures. Usage: pnr.sh WORK_DIR UNIT[:ROUND][@BUILD]...
+# the sign-off figures. Usage: pnr.sh WORK_DIR UNIT[:VARIANT][@BUILD]...
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "$1")
@@ -19,15 +19,14 @@ for spec in "$@"; do
   build=large
   [[ $spec == *@* ]] && build=${spec#*@}
   unit=${spec%@*}
-  round=1
-  [[ $unit == *:* ]] && round=${unit#*:}
+  variant=
+  [[ $unit == *:* ]] && variant=${unit#*:}
   unit=${unit%%:*}
-  run="$work/${unit}_$build"
-  [[ $unit == *_round ]] && run="${run}_$round"
+  run="$work/${unit}_$build${variant:+_$variant}"
   mkdir -p "$run"
   echo "pnr $spec in $run"
   flow=(make -C "$run" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-    SJ_UNIT="$unit" SJ_BUILD="$build" SJ_ROUND="$round" NUM_CORES="${NUM_CORES:-3}")
+    SJ_UNIT="$unit" SJ_BUILD="$build" SJ_VARIANT="$variant" NUM_CORES="${NUM_CORES:-3}")
   if ! "${flow[@]}" finish > "$run/flow.log" 2>&1; then
     echo "pnr $spec: flow failed, see $run/flow.log"
     status=1
