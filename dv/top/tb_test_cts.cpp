@@ -506,6 +506,38 @@ void cts_throughput(Env& env) {
   }
 }
 
+// Reset while held blocks wait for their tails in both directions, then clean I/Os on the
+// same contexts
+void cts_reset_held(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Always);
+  for (int round = 0; round < 2; round++) {
+    env.load_key(0, round == 1, env.random_key(round == 1));
+    env.commit_ns(0, linear_ns(0, 520));
+    for (uint32_t ctx = 0; ctx < 8; ctx++) {
+      const int dir = static_cast<int>(ctx % 2);
+      int64_t id = env.post_desc(make_desc(ctx, dir, 0, env.rand_range(0, 100000), 1040));
+      env.post_chunk(dir, ctx, env.random_bytes(512), id);
+    }
+    env.drain();
+    env.reset(static_cast<int>(env.rand_range(1, 3)));
+    env.wait_km_ready();
+    env.wr(sj::reg::kIrqEnable, 0x1F);
+  }
+  env.load_key(0, false, env.random_key(false));
+  env.commit_ns(0, linear_ns(0, 520));
+  std::vector<IoSpec> ios;
+  for (uint32_t ctx = 0; ctx < 8; ctx++) {
+    ios.push_back(env.make_io(ctx, static_cast<int>(ctx % 2), 0, env.rand_range(0, 100000), 1040,
+                              [](uint32_t left) { return std::min(512u, left); }));
+  }
+  env.post_interleaved(ios, 8);
+  env.drain();
+  expect_clean(env, ios);
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("cts_units", 301, cts_units),
     register_test("cts_tails", 302, cts_tails),
@@ -514,6 +546,7 @@ const int registered[] = {
     register_test("cts_errors", 305, cts_errors),
     register_test("cts_long_run", 306, cts_long_run),
     register_test("cts_throughput", 307, cts_throughput),
+    register_test("cts_reset_held", 308, cts_reset_held),
 };
 
 }  // namespace

@@ -517,6 +517,33 @@ void latency(Env& env) {
   env.check(worst_first <= 40 && worst_later <= 40, text);
 }
 
+// Egress held off while both directions stream whole chunks, so that the egress buffers fill
+// and every credit is out, then released
+void egress_stall(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 512));
+  env.commit_ns(1, linear_ns(1, 16));
+  std::vector<IoSpec> ios;
+  for (uint32_t i = 0; i < 32; i++) {
+    ios.push_back(env.make_io(i % 16, static_cast<int>(i % 2), (i / 2) % 2,
+                              env.rand_range(0, 100000), 8192,
+                              [](uint32_t left) { return std::min(4096u, left); }));
+  }
+  env.post_interleaved(ios, 16);
+  for (int round = 0; round < 3; round++) {
+    env.set_ready(Ready::Random, 0);
+    env.run(1200);
+    env.set_ready(Ready::Always);
+    env.run(env.rand_range(50, 400));
+  }
+  env.drain();
+  for (const IoSpec& io : ios) env.expect_ctx_error(io.ctx, sj::kErrNone);
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("basic_enc", 101, basic_enc),
     register_test("basic_dec", 102, basic_dec),
@@ -530,6 +557,7 @@ const int registered[] = {
     register_test("throughput_large_4k", 110, throughput_large_4k),
     register_test("throughput_large_512", 111, throughput_large_512),
     register_test("latency", 112, latency),
+    register_test("egress_stall", 113, egress_stall),
 };
 
 }  // namespace

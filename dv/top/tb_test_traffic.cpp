@@ -364,11 +364,65 @@ void commands_beside_traffic(Env& env) {
   env.check_status_regs();
 }
 
+// Loads that fail, a first load and a reload of one slot while units of that slot keep arriving.
+// Until the first load every unit fails on the empty slot (13).
+void loads_in_flight(Env& env) {
+  env.start();
+  env.set_gap(5);
+  env.set_ready(Ready::Random, 80);
+  const uint32_t slot = 2;
+  env.commit_ns(2, linear_ns(slot, 512));
+  std::vector<IoSpec> ios;
+  for (uint32_t i = 0; i < 160; i++) {
+    ios.push_back(env.make_io(i % 16, (i / 2) % 2 == 0 ? kEnc : kDec, 2,
+                              env.rand_range(0, (1u << 20) - 64),
+                              16 * static_cast<uint32_t>(env.rand_range(64, 256)),
+                              [&env](uint32_t left) { return env.random_chunk_size(left); }));
+  }
+  env.post_interleaved(ios, 16);
+  env.run(400);
+
+  // Integrity, K equal to K_T and size failures leave the slot empty
+  Bytes wrapped;
+  sj::key_wrap(env.kek().data(), env.random_key(false), wrapped);
+  wrapped[21] ^= 0x40;
+  env.check(env.load_wrapped(slot, false, wrapped, 40) == sj::kLoadIntegrity,
+            "flipped bit under traffic");
+  Bytes half = env.random_bytes(16);
+  Bytes same = half;
+  same.insert(same.end(), half.begin(), half.end());
+  env.load_key(slot, false, same, sj::kLoadSameKeys);
+  // A size refusal ends in two cycles, so we give a few of them
+  for (uint32_t len : {40u, 48u, 72u, 40u}) {
+    const bool key256 = len != 72;
+    sj::key_wrap(env.kek().data(), env.random_key(len == 72), wrapped);
+    env.check(env.load_wrapped(slot, key256, wrapped, len) == sj::kLoadSize,
+              "wrong length under traffic");
+  }
+  env.check(env.pending(), "traffic still running after the failed loads");
+
+  // First load, then a zeroize and a reload of the other key size
+  env.load_key(slot, false, env.random_key(false));
+  env.run(env.rand_range(200, 600));
+  env.zeroize(slot);
+  env.run(env.rand_range(0, 100));
+  env.load_key(slot, true, env.random_key(true));
+  env.check(env.pending(), "traffic still running after the reload");
+  env.drain(4000000);
+  report(env);
+  env.check(env.stats().failed_ios > 0, "some I/O failed on the empty or zeroized slot");
+  env.check(env.stats().good_pieces > 0, "pieces of the slot were correct after its loads");
+  env.check_ctx_codes();
+  env.clear_errors();
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("zeroize_in_flight", 401, zeroize_in_flight),
     register_test("zeroize_reload_traffic", 402, zeroize_reload_traffic),
     register_test("ns_toggle_traffic", 403, ns_toggle_traffic),
     register_test("commands_beside_traffic", 404, commands_beside_traffic),
+    register_test("loads_in_flight", 405, loads_in_flight),
 };
 
 }  // namespace

@@ -20,6 +20,7 @@ TOP_TESTS := \
   small:regs \
   small:throughput_small \
   small:latency \
+  small:egress_stall \
   small:alpha_jump \
   small:model_selftest_stealing \
   small:cts_units \
@@ -29,6 +30,7 @@ TOP_TESTS := \
   small:cts_errors \
   small:cts_long_run \
   small:cts_throughput \
+  small:cts_reset_held \
   small_public:key_clear \
   large:basic_enc \
   large:basic_dec \
@@ -38,6 +40,7 @@ TOP_TESTS := \
   large:interleave \
   large:errors \
   large:latency \
+  large:egress_stall \
   large:throughput_large_4k \
   large:throughput_large_512 \
   large:cts_units \
@@ -52,6 +55,7 @@ TOP_TESTS += \
   small:zeroize_reload_traffic \
   small:ns_toggle_traffic \
   small:commands_beside_traffic \
+  small:loads_in_flight \
   small:soak_1 \
   small:soak_2 \
   small:soak_3 \
