@@ -423,3 +423,130 @@ In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
 points waived, and the one cover property was hit. The two lines left are
 in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
 large build) were measured on an earlier RTL and are not repeated here.
+
+Cover points
+------------
+
+Control
+~~~~~~~
+
+The control cover points sit in three checkers: ``sj_cover_ctrl_chk``, bound
+into ``sj_top``, ``sj_cover_ctrl_seq_chk``, bound into every ``sj_xts_seq``,
+and ``sj_cover_ctrl_lane_chk``, bound into every ``sj_lane_ctl``. A slot has
+data in flight when a sequencer or the tweak generator read its key, or the
+head of a tweak queue held a unit of it, in the last 36 cycles
+(``ZeroizeDrain``). The queue heads are needed because a unit that fails on
+an empty slot reads no key in the sequencer. A namespace has data in flight
+while one of its accepted I/Os has had an ingress beat and its context has
+not been freed. A load counts when its slot had data in flight in any cycle
+from the command to the result, and a namespace command counts in the cycle
+its result is given.
+
+The reset points look at the last cycle before ``rst_n`` falls, so they carry
+no ``disable iff``. Verilator merges every instance of a cover property in a
+generate loop into one point, so each value has a property of its own, and a
+point on both directions or on every lane is hit by any of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Checker
+     - Test that hits it
+   * - ``slot_load_ok_in_flight``
+     - first successful load of the slot since reset
+     - ``sj_cover_ctrl_chk``
+     - ``loads_in_flight``
+   * - ``slot_load_integrity_in_flight``
+     - load result 2
+     - ``sj_cover_ctrl_chk``
+     - ``loads_in_flight``
+   * - ``slot_load_same_keys_in_flight``
+     - load result 3
+     - ``sj_cover_ctrl_chk``
+     - ``loads_in_flight``
+   * - ``slot_load_size_in_flight``
+     - load result 4
+     - ``sj_cover_ctrl_chk``
+     - ``loads_in_flight``
+   * - ``slot_zeroize_in_flight``
+     - zeroize command
+     - ``sj_cover_ctrl_chk``
+     - ``zeroize_in_flight``, ``zeroize_reload_traffic``, ``loads_in_flight``
+   * - ``slot_reload_in_flight``
+     - successful load of a slot that was loaded before
+     - ``sj_cover_ctrl_chk``
+     - ``zeroize_in_flight``, ``zeroize_reload_traffic``, ``loads_in_flight``
+   * - ``ns_commit_in_flight``
+     - commit while an I/O accepted with the namespace disabled runs
+     - ``sj_cover_ctrl_chk``
+     - ``ns_toggle_traffic``
+   * - ``ns_recommit_in_flight``
+     - commit while an I/O accepted under an earlier entry runs
+     - ``sj_cover_ctrl_chk``
+     - ``ns_toggle_traffic``, ``recommit_in_flight``
+   * - ``ns_disable_in_flight``
+     - disable while an I/O accepted with the namespace enabled runs
+     - ``sj_cover_ctrl_chk``
+     - ``ns_toggle_traffic``, ``recommit_in_flight``
+   * - ``stall_egress_full``
+     - egress stalled with all 80 pieces in the egress buffer
+     - ``sj_cover_ctrl_chk``
+     - ``egress_stall``
+   * - ``seq_out_of_credits``
+     - a group waits at the sequencer for egress credits
+     - ``sj_cover_ctrl_seq_chk``
+     - ``cts_long_run``, ``egress_stall`` and the command tests
+   * - ``stall_tweak_queue_full``
+     - egress stalled with all 8 entries of a tweak queue filled
+     - ``sj_cover_ctrl_chk``
+     - none, see below
+   * - ``stall_every_context_open``
+     - egress stalled with every context busy
+     - ``sj_cover_ctrl_chk``
+     - ``cts_interleave``
+   * - ``reset_ingress_holds``
+     - reset with a beat in the chunk buffer or a group at the repacker
+       output
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic``
+   * - ``reset_planner_holds``
+     - reset with a chunk in a planner stage or a segment offered
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic``
+   * - ``reset_seq_holds``
+     - reset with a group in sequencer stage 1 or 2, or a tail waiting
+     - ``sj_cover_ctrl_seq_chk``
+     - ``reset_mid_traffic``
+   * - ``reset_lane_holds``
+     - reset with a block in a cipher lane
+     - ``sj_cover_ctrl_lane_chk``
+     - ``reset_mid_traffic``
+   * - ``reset_cts_holds``
+     - reset with a held block parked or a recombined block offered
+     - ``sj_cover_ctrl_chk``
+     - ``cts_reset_held``
+   * - ``reset_egress_holds``
+     - reset with pieces in the egress buffer or a beat on the port
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic``
+   * - ``first_cycle_apb``
+     - ``psel`` in the first cycle after reset
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic`` and every test that polls ``STATUS`` after reset
+   * - ``first_cycle_desc``
+     - ``desc_valid`` in the first cycle after reset
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic``
+   * - ``first_cycle_beat``
+     - an ingress beat accepted in the first cycle after reset
+     - ``sj_cover_ctrl_chk``
+     - ``reset_mid_traffic``
+
+The tests named here were run on the small build. ``stall_tweak_queue_full``
+has not been hit. In ``egress_stall``, which holds egress off for 1200
+cycles three times while 16-byte units stream in, the deepest tweak queue
+held 7 of its 8 entries. Whether the planner can ever run eight units ahead
+of a stalled sequencer has not been settled, so the point stays and fails
+``make coverage``.
