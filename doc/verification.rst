@@ -545,8 +545,12 @@ point on both directions or on every lane is hit by any of them.
      - ``reset_mid_traffic``
 
 The tests named here were run on the small build. ``stall_tweak_queue_full``
-has not been hit. In ``egress_stall``, which holds egress off for 1200
-cycles three times while 16-byte units stream in, the deepest tweak queue
-held 7 of its 8 entries. Whether the planner can ever run eight units ahead
-of a stalled sequencer has not been settled, so the point stays and fails
-``make coverage``.
+is never hit, and we believe the design cannot reach it. The planner
+reserves a unit's tweak only in the cycle it queues the unit's first
+segment, and a stalled sequencer leaves at most seven such units between
+the two: three in the planner's segment queue, the repacker's next segment
+and current segment, and two groups in the repacker's output skid. In
+``egress_stall``, which holds egress off for 1200 cycles three times while
+16-byte units stream in, the deepest tweak queue held exactly 7 of its 8
+entries. The point is kept, so ``make coverage`` fails on it until the queue
+depth or the point is changed.
