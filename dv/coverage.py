@@ -67,8 +67,8 @@ def main():
         if not text.strip() or text.startswith("#"):
             continue
         where, kind, *reason = text.split()
-        if kind not in ("line", "branch") or not reason:
-            print(f"FAIL coverage: {WAIVERS}:{number} needs file:line, line or branch, and a reason")
+        if kind not in ("line", "branch", "cover") or not reason:
+            print(f"FAIL coverage: {WAIVERS}:{number} needs file:line, line, branch or cover, and a reason")
             return 1
         file, lines = where.rsplit(":", 1)
         first, _, last = lines.partition("-")
@@ -115,9 +115,22 @@ def main():
     report.append(f"{'total':40} {percent(*total[0:2])}   {percent(*total[2:4])}   {total[4]:6}")
 
     # Cover properties of the checkers
-    missed = sorted(f"{file}:{line} {name}" for (file, line, name), count in covers.items() if not count)
-    report.append(f"cover properties: {len(covers) - len(missed)} of {len(covers)} hit")
+    missed = []
+    waived_covers = []
+    for (file, line, name), count in sorted(covers.items()):
+        if count:
+            continue
+        waiver = [key for key in waivers if key[0] == file and key[3] == "cover"
+                  and key[1] <= line <= key[2]]
+        if waiver:
+            waivers[waiver[0]] = True
+            waived_covers.append(f"{file}:{line} {name}")
+        else:
+            missed.append(f"{file}:{line} {name}")
+    hit = len(covers) - len(missed) - len(waived_covers)
+    report.append(f"cover properties: {hit} of {len(covers)} hit, {len(waived_covers)} waived")
     report += [f"  never hit: {text}" for text in missed]
+    report += [f"  waived: {text}" for text in waived_covers]
     report += [f"stale waiver, no uncovered point: {file}:{first}{'' if first == last else f'-{last}'} {kind}"
                for (file, first, last, kind), used in waivers.items() if not used]
 
