@@ -422,6 +422,20 @@ void errors(Env& env) {
   env.check_status_regs();
   env.clear_errors();
   env.check_status_regs();
+
+  // A read I/O's chunk on the write port. It comes last so that the cases above keep their
+  // random data.
+  id = env.post_desc(make_desc(33, kDec, 0, 80, 1024));
+  env.post_chunk(kDec, 33, env.random_bytes(512), id);
+  env.drain();
+  env.post_chunk(kEnc, 33, env.random_bytes(48));
+  env.drain();
+  env.post_chunk(kDec, 33, env.random_bytes(512));
+  env.drain();
+  env.expect_ctx_error(33, sj::kErrWrongDir);
+  env.check_status_regs();
+  env.clear_errors();
+  env.check_status_regs();
 }
 
 // Key loading through the staging registers and the root-of-trust KEK
