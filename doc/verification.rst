@@ -364,6 +364,110 @@ Assertions
    * - ``failed_io_flagged`` (``sj_top_fail_chk``)
      - every chunk of an I/O after a failed one carries the error flag
 
+Cover points
+------------
+
+Every cover point is a ``cover property`` in a checker bound into the
+design, and ``make coverage`` fails when one is never hit in any test of
+either build.
+
+Data path
+~~~~~~~~~
+
+The data path covers sit in three checkers. ``sj_cover_data_chk`` is bound
+into ``sj_top`` and watches the interfaces between its units: chunk headers
+and plan segments from the context unit, pieces leaving the sequencers, the
+steal record reads of ``sj_cts``, first tweak requests, error reports and
+the egress ports. ``sj_cover_lane_chk`` is bound into every data lane
+(``sj_aes_enc_lane`` and ``sj_aes_dec_lane``) and ``sj_cover_scope_chk``
+into the scope resolver.
+
+Verilator merges the covers of a generate loop into one point, so a range
+of values has one cover per value, for example ``enc_tail_1`` to
+``enc_tail_15``. The ``enc_`` and ``dec_`` covers are the same event in the
+write and the read direction. The lane module has no lane number and
+Verilator merges its instances too, so in the large build a lane cover
+shows that one of the direction's two lanes saw the event, not that both
+did.
+
+An error cover counts a failed egress beat under the code last reported for
+its context, which is the code of the I/O that the beat belongs to. Code 6
+has no cover because nothing in the design reports it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Checker
+     - Test that hits it
+   * - ``enc_tail_1`` to ``enc_tail_15``, ``dec_tail_1`` to ``dec_tail_15``
+     - a tail of that many bytes leaves its lane unfailed
+     - ``sj_cover_data_chk``
+     - ``cts_tails``
+   * - ``enc_tail_own_chunk``, ``dec_tail_own_chunk``
+     - a chunk that holds nothing but a tail, its held block in an earlier
+       chunk
+     - ``sj_cover_data_chk``
+     - ``cts_units``, ``cts_tails``
+   * - ``enc_tail_after_other``, ``dec_tail_after_other``
+     - a tail whose held block came in an earlier chunk, right after a
+       chunk of another context
+     - ``sj_cover_data_chk``
+     - ``cts_interleave``
+   * - ``enc_tail_forwarded``, ``dec_tail_forwarded``
+     - a tail finds its held block in the steal record's write buffer or in
+       the write of the same cycle
+     - ``sj_cover_data_chk``
+     - ``cts_units``, ``cts_tails``
+   * - ``chunk_end_0`` to ``chunk_end_15``
+     - a chunk of a running I/O ends that many bytes into a block or tail
+       and leaves them for the next chunk, in either direction
+     - ``sj_cover_data_chk``
+     - ``chunk_any_byte``
+   * - ``chunk_shortest_seen``, ``chunk_longest_seen``
+     - a chunk of 1 byte, of 4096 bytes
+     - ``sj_cover_data_chk``
+     - ``chunk_any_byte``, ``basic_enc``
+   * - ``tail_into_next_unit``
+     - a chunk completes a tail and goes on into the next unit
+     - ``sj_cover_data_chk``
+     - ``cts_units``
+   * - ``first_block_zero``, ``first_block_mid``, ``first_block_last``
+     - an I/O that passed its checks starts at ``j = 0``, at ``j`` inside
+       the unit, at ``j = 2^20 - 1``
+     - ``sj_cover_data_chk``
+     - ``basic_enc`` (0), ``cts_tails`` (inside), ``alpha_jump`` (2^20 - 1,
+       small build)
+   * - ``enc_error_c``, ``dec_error_c`` for ``c`` in 1 to 5, 7 to 13 and 15
+     - a failed egress beat of a context whose code is ``c``
+     - ``sj_cover_data_chk``
+     - ``cts_errors`` (1, 2, 3, 5, 9, 10, 13), ``errors`` (4, 7, 8, 10),
+       ``ns_toggle_traffic`` (12), ``scopes`` (11 and 15, small build)
+   * - ``enc_lane_aes128``, ``enc_lane_aes256``, ``dec_lane_aes128``,
+       ``dec_lane_aes256``
+     - a data block enters a lane with a 128-bit or 256-bit key
+     - ``sj_cover_lane_chk``
+     - ``basic_enc``, ``basic_dec``
+   * - ``enc_lane_key_change``, ``dec_lane_key_change``
+     - two data blocks in consecutive cycles of one lane with different
+       keys
+     - ``sj_cover_lane_chk``
+     - ``cts_units``, ``interleave``
+   * - ``rotate_m_1`` to ``rotate_m_16``
+     - a unit resolves without failure in a rotation scope of that modulus
+     - ``sj_cover_scope_chk``
+     - ``scopes`` (small build)
+   * - ``linear_first_unit_of_key``, ``linear_last_unit_of_key``
+     - a unit resolves without failure at the first or the last unit of a
+       linear key, inside the namespace's range and with ``s`` above 0
+     - ``sj_cover_scope_chk``
+     - ``scopes``, ``roundtrip``
+   * - ``unit_at_top``
+     - unit ``N = 2^64 - 1`` resolves without failure
+     - ``sj_cover_scope_chk``
+     - ``scopes`` (small build)
+
 Model assumptions
 -----------------
 
