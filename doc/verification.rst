@@ -385,10 +385,10 @@ into the scope resolver.
 Verilator merges the covers of a generate loop into one point, so a range
 of values has one cover per value, for example ``enc_tail_1`` to
 ``enc_tail_15``. The ``enc_`` and ``dec_`` covers are the same event in the
-write and the read direction. The lane module has no lane number and
-Verilator merges its instances too, so in the large build a lane cover
-shows that one of the direction's two lanes saw the event, not that both
-did.
+write and the read direction. A cover point is counted over every
+instance of its checker, and the lane module has no lane number, so in the
+large build a lane cover shows that one of the direction's two lanes saw the
+event, not that both did.
 
 An error cover counts a failed egress beat under the code last reported for
 its context, which is the code of the I/O that the beat belongs to. Code 6

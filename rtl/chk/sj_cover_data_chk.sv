@@ -106,6 +106,8 @@ module sj_cover_data_chk
         seg.chunk_last && (seg.open_bytes == '0);
     assign tail_after_other[dir] = seg_clean[dir] && seg.tail && !seg.hold && seg.chunk_first &&
         last_seg_valid_q[dir] && (last_seg_ctx_q[dir] != seg.ctx);
+
+    // A chunk that goes on past a tail
     assign tail_into_next[dir] = seg_clean[dir] && seg.tail && !seg.chunk_last;
 
     // Chunk ends that leave bytes for the next chunk of the I/O
