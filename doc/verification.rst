@@ -468,69 +468,6 @@ has no cover because nothing in the design reports it.
      - ``sj_cover_scope_chk``
      - ``scopes`` (small build)
 
-Model assumptions
------------------
-
-Where the specification leaves a choice, the model takes the reading below.
-When a test and the design disagree, check this list first.
-
-- A chunk with a byte count of 0 or above 4096 does not count against the
-  I/O's bytes and leaves the held bytes in place.
-- For an early ``tlast`` the beat that carries it is the offending beat.
-- A chunk on the other direction's port sets code 8 and leaves the running
-  I/O of the context unharmed.
-- Once ``DESC_ERR`` bit 0 is cleared, the next refusal records its own
-  cause and context.
-- The limit check of a linear scope counts the smaller of 2^s and
-  ``last - first + 1`` units per key, and the tests use ranges on which
-  both readings agree.
-- A namespace disable returns result 1, or 7 for a namespace at or above
-  ``NumNs``.
-- ``ZERO_STATUS`` done is cleared by the next zeroize command only.
-- Read-write registers hold no known value after reset until they are
-  written.
-- A chunk that completes a tail and goes on into the next unit emits the
-  bytes of the pieces it completes, a tail counting as one piece of ``b``
-  bytes. The formula ``floor((open + c) / 16) * 16`` of the egress byte count
-  only holds while every piece is a whole block.
-- Every piece of a unit, not only the recombined block, fails with code 13
-  when its slot has been zeroized or loaded again since the unit's first
-  piece. The tests only give slot commands while the data has drained.
-
-Coverage
---------
-
-``make coverage`` builds every unit testbench and every top-level build in
-``build/cov`` with Verilator line and user coverage, runs every unit and
-top-level test on the same seeds as ``make test``, and merges the results with
-``verilator_coverage --write``. The same run gives the test result, so
-``make ci`` runs the tests only on these builds. The report goes to ``build/cov/report.txt`` and
-annotated sources to ``build/cov/annotate``.
-
-We count lines and branches the way ``verilator_coverage`` defines them. A
-line point is a block of statements or one case item, and a branch point is
-one arm of an ``if`` or of a ``?:`` operator. A point is hit when any instance
-in any test hits it. Continuous assignments carry no points, so structural
-files such as ``sj_top.sv`` report none, and the figure says more about
-control flow than about datapath expressions. Files under ``rtl/chk/`` count
-only for their ``cover property`` statements, of which there is one
-(``failed_span_inside_beat`` in ``sj_top_fail_chk``).
-
-The target fails when a test fails, when lines or branches over ``rtl/`` fall
-below 90%, when a cover property is never hit, or when a test writes no data.
-Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
-their reasons: state-case default arms that no encoding reaches, the alpha
-table's default arm, and an elaboration-time function of the scope resolver.
-
-In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
-618 lines (99.7%) and 840 of 840 branches (100%) over ``rtl/``, with 12
-points waived, and the one cover property was hit. The two lines left are
-in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
-large build) were measured on an earlier RTL and are not repeated here.
-
-Cover points
-------------
-
 Control
 ~~~~~~~
 
@@ -658,3 +595,64 @@ and current segment, and two groups in the repacker's output skid. In
 16-byte units stream in, the deepest tweak queue held exactly 7 of its 8
 entries. The point is kept, so ``make coverage`` fails on it until the queue
 depth or the point is changed.
+
+
+Model assumptions
+-----------------
+
+Where the specification leaves a choice, the model takes the reading below.
+When a test and the design disagree, check this list first.
+
+- A chunk with a byte count of 0 or above 4096 does not count against the
+  I/O's bytes and leaves the held bytes in place.
+- For an early ``tlast`` the beat that carries it is the offending beat.
+- A chunk on the other direction's port sets code 8 and leaves the running
+  I/O of the context unharmed.
+- Once ``DESC_ERR`` bit 0 is cleared, the next refusal records its own
+  cause and context.
+- The limit check of a linear scope counts the smaller of 2^s and
+  ``last - first + 1`` units per key, and the tests use ranges on which
+  both readings agree.
+- A namespace disable returns result 1, or 7 for a namespace at or above
+  ``NumNs``.
+- ``ZERO_STATUS`` done is cleared by the next zeroize command only.
+- Read-write registers hold no known value after reset until they are
+  written.
+- A chunk that completes a tail and goes on into the next unit emits the
+  bytes of the pieces it completes, a tail counting as one piece of ``b``
+  bytes. The formula ``floor((open + c) / 16) * 16`` of the egress byte count
+  only holds while every piece is a whole block.
+- Every piece of a unit, not only the recombined block, fails with code 13
+  when its slot has been zeroized or loaded again since the unit's first
+  piece. The tests only give slot commands while the data has drained.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and every top-level build in
+``build/cov`` with Verilator line and user coverage, runs every unit and
+top-level test on the same seeds as ``make test``, and merges the results with
+``verilator_coverage --write``. The same run gives the test result, so
+``make ci`` runs the tests only on these builds. The report goes to ``build/cov/report.txt`` and
+annotated sources to ``build/cov/annotate``.
+
+We count lines and branches the way ``verilator_coverage`` defines them. A
+line point is a block of statements or one case item, and a branch point is
+one arm of an ``if`` or of a ``?:`` operator. A point is hit when any instance
+in any test hits it. Continuous assignments carry no points, so structural
+files such as ``sj_top.sv`` report none, and the figure says more about
+control flow than about datapath expressions. Files under ``rtl/chk/`` count
+only for their ``cover property`` statements, of which there is one
+(``failed_span_inside_beat`` in ``sj_top_fail_chk``).
+
+The target fails when a test fails, when lines or branches over ``rtl/`` fall
+below 90%, when a cover property is never hit, or when a test writes no data.
+Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
+their reasons: state-case default arms that no encoding reaches, the alpha
+table's default arm, and an elaboration-time function of the scope resolver.
+
+In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
+618 lines (99.7%) and 840 of 840 branches (100%) over ``rtl/``, with 12
+points waived, and the one cover property was hit. The two lines left are
+in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
+large build) were measured on an earlier RTL and are not repeated here.
