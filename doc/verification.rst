@@ -593,9 +593,9 @@ the two: three in the planner's segment queue, the repacker's next segment
 and current segment, and two groups in the repacker's output skid. In
 ``egress_stall``, which holds egress off for 1200 cycles three times while
 16-byte units stream in, the deepest tweak queue held exactly 7 of its 8
-entries. The point is kept, so ``make coverage`` fails on it until the queue
-depth or the point is changed.
-
+entries. The point is kept and waived in ``dv/coverage_waivers.txt`` with
+this reason. One entry of each tweak queue is never used, and the depth was
+left as it is.
 
 Model assumptions
 -----------------
