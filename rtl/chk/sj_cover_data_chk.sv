@@ -33,6 +33,14 @@ module sj_cover_data_chk
     input logic       [2:0] twk_ctx_req_ready,
     input tweak_req_t [2:0] ctx_twk_req,
 
+    // Lane inputs
+    input logic      [Lanes-1:0] enc_lane_valid,
+    input logic      [Lanes-1:0] enc_lane_key256,
+    input lane_tag_t [Lanes-1:0] enc_lane_tag,
+    input logic      [Lanes-1:0] dec_lane_valid,
+    input logic      [Lanes-1:0] dec_lane_key256,
+    input lane_tag_t [Lanes-1:0] dec_lane_tag,
+
     // Error reports and egress
     input logic     [NumErrSrc-1:0]           err_valid,
     input err_rpt_t [NumErrSrc-1:0]           err_rpt,
@@ -236,6 +244,30 @@ module sj_cover_data_chk
   first_block_mid  : cover property (first_req && first_block != '0 && first_block != LastBlock);
   first_block_last : cover property (first_req && first_block == LastBlock);
 
+  // Key size on each lane. The lane checker cannot tell the two lanes of a
+  // direction apart, so the large build's lanes are told apart here.
+  logic [Lanes-1:0] enc_lane_data;
+  logic [Lanes-1:0] dec_lane_data;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_data
+    assign enc_lane_data[lane] = enc_lane_valid[lane] && !enc_lane_tag[lane].fail &&
+        !enc_lane_tag[lane].tail && !enc_lane_tag[lane].tweak;
+    assign dec_lane_data[lane] = dec_lane_valid[lane] && !dec_lane_tag[lane].fail &&
+        !dec_lane_tag[lane].tail && !dec_lane_tag[lane].tweak;
+  end
+
+  lane0_enc_aes128 : cover property (enc_lane_data[0] && !enc_lane_key256[0]);
+  lane0_enc_aes256 : cover property (enc_lane_data[0] && enc_lane_key256[0]);
+  lane0_dec_aes128 : cover property (dec_lane_data[0] && !dec_lane_key256[0]);
+  lane0_dec_aes256 : cover property (dec_lane_data[0] && dec_lane_key256[0]);
+
+  if (Lanes > 1) begin : g_second_lane
+    lane1_enc_aes128 : cover property (enc_lane_data[1] && !enc_lane_key256[1]);
+    lane1_enc_aes256 : cover property (enc_lane_data[1] && enc_lane_key256[1]);
+    lane1_dec_aes128 : cover property (dec_lane_data[1] && !dec_lane_key256[1]);
+    lane1_dec_aes256 : cover property (dec_lane_data[1] && dec_lane_key256[1]);
+  end
+
   // Error codes on failed egress beats, write direction
   enc_error_1  : cover property (error_hit[DirEnc][ErrNsDisabled]);
   enc_error_2  : cover property (error_hit[DirEnc][ErrBlockRange]);
@@ -291,6 +323,12 @@ bind sj_top sj_cover_data_chk #(
     .ctx_twk_req_valid(ctx_twk_req_valid),
     .twk_ctx_req_ready(twk_ctx_req_ready),
     .ctx_twk_req      (ctx_twk_req),
+    .enc_lane_valid   (g_dir[DirEnc].seq_lane_valid),
+    .enc_lane_key256  (g_dir[DirEnc].seq_lane_key256),
+    .enc_lane_tag     (g_dir[DirEnc].seq_lane_tag),
+    .dec_lane_valid   (g_dir[DirDec].seq_lane_valid),
+    .dec_lane_key256  (g_dir[DirDec].seq_lane_key256),
+    .dec_lane_tag     (g_dir[DirDec].seq_lane_tag),
     .err_valid        (err_valid),
     .err_rpt          (err_rpt),
     .out_tvalid       (out_tvalid),
