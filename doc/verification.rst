@@ -246,7 +246,15 @@ Test plan
      - ``reset_mid_traffic``
      - reset in mid-traffic, between the APB setup and access phases and
        during a key load, a beat on both ingress ports, a descriptor and an
-       APB access in the first cycle after reset
+       APB read in the first cycle after reset
+   * - transfers in the first cycle after reset
+     - ``first_cycle_after_reset``
+     - a descriptor (code 1, accepted no earlier than four cycles later), a
+       beat on both ingress ports (code 7, or ``GLOBAL_ERR`` for a context at
+       or above ``NumCtx``) and the setup phase of an APB access in the
+       first cycle, after an idle and a busy engine, with a write of
+       ``IRQ_ENABLE``, a read of ``STATUS`` (``km_ready`` still low), a
+       ``SLOT_CMD`` write (``PSLVERR``) and a read of ``ID``
    * - random initial state
      - ``random_start``
      - every status register, slot, namespace and context clean after
@@ -315,7 +323,9 @@ Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
 (``+tails=0`` keeps every unit a whole number of blocks). The large build
 runs a subset of the tests: the data tests, errors, latency, its two
-throughput tests, every stealing test, the command tests and two soak seeds.
+throughput tests, every stealing test, the command tests, the reset tests
+(``reset_mid_traffic``, ``first_cycle_after_reset``,
+``first_beat_after_desc``) and two soak seeds.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in

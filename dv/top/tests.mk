@@ -61,6 +61,11 @@ TOP_TESTS += \
   large:commands_beside_traffic \
   large:soak_1 \
   large:soak_2
+TOP_TESTS += \
+  small:first_cycle_after_reset \
+  large:first_cycle_after_reset \
+  large:reset_mid_traffic \
+  large:first_beat_after_desc
 
 # Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
 # SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
