@@ -47,7 +47,8 @@ void first_cycle_after_reset(Env& env) {
         random_ios(env, 24);
         env.run(env.rand_range(100, 1500));
       } else {
-        env.post_io(env.make_io(2, kEnc, 0, 9, 1024, [](uint32_t left) { return std::min(left, 300u); }));
+        env.post_io(env.make_io(2, kEnc, 0, 9, 1024,
+                                [](uint32_t left) { return std::min(left, 300u); }));
         env.drain();
       }
       env.reset(static_cast<int>(env.rand_range(1, 4)));
@@ -89,8 +90,9 @@ void first_cycle_after_reset(Env& env) {
       env.check(env.cycle() == first_cycle + 3, "APB access in the first cycle takes three cycles");
       env.check(env.desc_presented() == first_cycle, "descriptor presented in the first cycle");
       for (int dir = 0; dir < 2; dir++) {
-        env.check(env.ingress_beats(dir) == beats[dir] + 1 && env.ingress_stalled(dir) == stalls[dir],
-                  std::string(dir_name(dir)) + " beat accepted in the first cycle after reset");
+        env.check(
+            env.ingress_beats(dir) == beats[dir] + 1 && env.ingress_stalled(dir) == stalls[dir],
+            std::string(dir_name(dir)) + " beat accepted in the first cycle after reset");
       }
 
       // Intake checks a descriptor for four cycles at the least before its handshake
@@ -106,7 +108,9 @@ void first_cycle_after_reset(Env& env) {
 
       env.expect_ctx_error(desc_ctx, sj::kErrNsDisabled);
       for (int dir = 0; dir < 2; dir++) {
-        if (idle_ctx[dir] < env.build().num_ctx) env.expect_ctx_error(idle_ctx[dir], sj::kErrIdleChunk);
+        if (idle_ctx[dir] < env.build().num_ctx) {
+          env.expect_ctx_error(idle_ctx[dir], sj::kErrIdleChunk);
+        }
       }
       if (access == FirstAccess::WriteIrqEnable) env.rd(sj::reg::kIrqEnable);
       env.check_status_regs();
