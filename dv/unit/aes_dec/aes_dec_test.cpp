@@ -5,7 +5,7 @@
 #include <random>
 #include <vector>
 
-#include "Vsj_aes_dec_tb.h"
+#include "Vsj_aes_lane_tb.h"
 #include "sj_aes_lane_bench.h"
 #include "verilated.h"
 
@@ -69,7 +69,7 @@ struct Inverse {
   }
 };
 
-using Bench = LaneBench<Vsj_aes_dec_tb, Inverse>;
+using Bench = LaneBench<Vsj_aes_lane_tb, Inverse>;
 
 }  // namespace
 

@@ -1,13 +1,2 @@
-rtl/sj_pkg.sv
-rtl/aes/sj_aes_pkg.sv
-rtl/aes/sj_aes_field_inv.sv
-rtl/aes/sj_aes_sbox.sv
-rtl/aes/sj_aes_inv_sbox.sv
-rtl/aes/sj_lane_ctl.sv
-rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_dec_lane.sv
-rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_dec_lane_chk.sv
-rtl/chk/sj_aes_round_chk.sv
-dv/unit/aes_dec/sj_aes_dec_tb.sv
---top-module sj_aes_dec_tb
+-f dv/unit/aes_enc/files.f
+-GInverse=1

@@ -3,7 +3,7 @@
 #include <cstdint>
 #include <random>
 
-#include "Vsj_aes_enc_tb.h"
+#include "Vsj_aes_lane_tb.h"
 #include "sj_aes_lane_bench.h"
 #include "verilated.h"
 
@@ -19,7 +19,7 @@ struct Forward {
   }
 };
 
-using Bench = LaneBench<Vsj_aes_enc_tb, Forward>;
+using Bench = LaneBench<Vsj_aes_lane_tb, Forward>;
 
 }  // namespace
 

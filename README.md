@@ -145,9 +145,6 @@ costs its direction about one cipher latency of idle slots.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 436 cycles behind
   three other long jumps).
-- Repeated code left alone: the AES encrypt and decrypt unit testbench tops
-  differ only in the lane and S-box they instantiate, and the GF(2^4)
-  helpers appear in both S-box files.
 
 ## Documents
 
@@ -172,7 +169,7 @@ path from an input port of `sj_top` to an output port that passes no flop),
 `mutants-check` (every row of the
 mutant table still finds its old text on its line), `coverage` and
 `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 59
+once, with line and user coverage, and runs the 16 unit tests and the 63
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test or when lines or branches of `rtl/` fall below 90%.
