@@ -45,4 +45,20 @@ void set_bits(T& sig, int lsb, int width, uint64_t value) {
   }
 }
 
+// Bytes from a bit position up, byte 0 lowest
+template <typename T>
+void set_bytes(T& sig, int lsb, const uint8_t* bytes, int count) {
+  for (int i = 0; i < count; i += 4) {
+    uint64_t word = 0;
+    for (int k = 0; k < 4 && i + k < count; k++)
+      word |= static_cast<uint64_t>(bytes[i + k]) << (8 * k);
+    set_bits(sig, lsb + 8 * i, std::min(32, 8 * (count - i)), word);
+  }
+}
+
+template <typename T>
+void get_bytes(const T& sig, int lsb, uint8_t* bytes, int count) {
+  for (int i = 0; i < count; i++) bytes[i] = static_cast<uint8_t>(get_bits(sig, lsb + 8 * i, 8));
+}
+
 }  // namespace sj_port

@@ -14,6 +14,7 @@
 
 #include "Vtb_cts.h"
 #include "sj_port_bits.h"
+#include "sj_unit_clock.h"
 
 namespace cts_tb {
 
@@ -24,13 +25,13 @@ using sj_port::set_bits;
 
 template <typename T>
 void set_block(T& sig, int lsb, const Block& block) {
-  for (int i = 0; i < 16; i++) set_bits(sig, lsb + 8 * i, 8, block[i]);
+  sj_port::set_bytes(sig, lsb, block.data(), 16);
 }
 
 template <typename T>
 Block get_block(const T& sig, int lsb) {
   Block block{};
-  for (int i = 0; i < 16; i++) block[i] = static_cast<uint8_t>(get_bits(sig, lsb + 8 * i, 8));
+  sj_port::get_bytes(sig, lsb, block.data(), 16);
   return block;
 }
 
@@ -97,17 +98,14 @@ class Harness {
   }
 
   int run() {
-    VerilatedContext* context = Verilated::defaultContextp();
-    context->fatalOnError(false);
+    VerilatedContext* context = sj_unit::report_assertions();
     const Phase phases[] = {
         {"dense", 40000, 0, 30, 40, 60, 4, 16},
         {"many held", 40000, 10, 60, 5, 50, 30, 256},
         {"slow sequencer", 30000, 30, 30, 30, 10, 40, 64},
         {"few contexts", 30000, 5, 40, 60, 90, 0, 3},
     };
-    top_.rst_n = 1;
-    top_.clk = 0;
-    top_.eval();
+    sj_unit::power_up(top_);
     reset(3);
     for (const Phase& phase : phases) {
       phase_ = phase;
@@ -175,14 +173,12 @@ class Harness {
     clear_inputs();
     top_.rst_n = 0;
     for (int i = 0; i < cycles; i++) {
-      top_.clk = 0;
-      top_.eval();
+      sj_unit::clock_low(top_);
       if (top_.recomb_valid || top_.eg_valid || top_.credit) {
         std::printf("FAIL %s: an output is valid in reset\n", name_);
         std::exit(1);
       }
-      top_.clk = 1;
-      top_.eval();
+      sj_unit::clock_high(top_);
       cycle_++;
     }
     top_.rst_n = 1;
@@ -338,8 +334,7 @@ class Harness {
       }
     }
 
-    top_.clk = 0;
-    top_.eval();
+    sj_unit::clock_low(top_);
 
     // The offer, and the sequencer's answer to it
     bool valid = top_.recomb_valid;
@@ -394,9 +389,7 @@ class Harness {
     checks_++;
 
     bool taken = valid && top_.recomb_ready;
-    top_.clk = 1;
-    top_.eval();
-    if (Verilated::defaultContextp()->gotError()) return fail("assertion failed");
+    if (!sj_unit::clock_high(top_)) return fail("assertion failed");
 
     // Model update after the edge
     if (taken) {

@@ -20,6 +20,7 @@
 #include "Vtb_seq.h"
 #include "sj_aes_ref.h"
 #include "sj_port_bits.h"
+#include "sj_unit_clock.h"
 
 namespace seq_tb {
 
@@ -42,22 +43,9 @@ using Key = std::array<uint8_t, 32>;
 // Port access by bit position
 
 using sj_port::get_bits;
+using sj_port::get_bytes;
 using sj_port::set_bits;
-
-template <typename T>
-void set_bytes(T& sig, int lsb, const uint8_t* bytes, int count) {
-  for (int i = 0; i < count; i += 4) {
-    uint64_t word = 0;
-    for (int k = 0; k < 4 && i + k < count; k++)
-      word |= static_cast<uint64_t>(bytes[i + k]) << (8 * k);
-    set_bits(sig, lsb + 8 * i, std::min(32, 8 * (count - i)), word);
-  }
-}
-
-template <typename T>
-void get_bytes(const T& sig, int lsb, uint8_t* bytes, int count) {
-  for (int i = 0; i < count; i++) bytes[i] = static_cast<uint8_t>(get_bits(sig, lsb + 8 * i, 8));
-}
+using sj_port::set_bytes;
 
 // ---------------------------------------------------------------------------
 // Reference cipher. Block and tweak values come from OpenSSL; the key
@@ -1538,9 +1526,7 @@ class Env {
 
 inline int run(int argc, char** argv, bool decrypt, const char* name) {
   Verilated::commandArgs(argc, argv);
-  // A failed assertion ends the run below with a FAIL line instead of aborting
-  VerilatedContext* context = Verilated::defaultContextp();
-  context->fatalOnError(false);
+  sj_unit::report_assertions();
   uint64_t seed = 1;
   const char* match = Verilated::commandArgsPlusMatch("seq_seed=");
   if (match && *match) seed = std::strtoull(match + std::strlen("+seq_seed="), nullptr, 10);
@@ -1564,10 +1550,7 @@ inline int run(int argc, char** argv, bool decrypt, const char* name) {
   const long reset_at[] = {33000, 95000};
   const int reset_length[] = {3, 1};
 
-  // Reset falls after time zero so that the asynchronous reset sees an edge
-  top.rst_n = 1;
-  top.clk = 0;
-  top.eval();
+  sj_unit::power_up(top);
 
   long cycle = 0;
   long reset_until = 4;
@@ -1575,17 +1558,14 @@ inline int run(int argc, char** argv, bool decrypt, const char* name) {
   auto step = [&](bool in_reset) -> bool {
     top.rst_n = in_reset ? 0 : 1;
     for (auto& env : envs) env.drive(top, cycle, in_reset);
-    top.clk = 0;
-    top.eval();
+    sj_unit::clock_low(top);
     for (auto& env : envs) {
       if (!env.sample(top, cycle, in_reset)) {
         std::printf("FAIL %s: %s\n", name, env.error().c_str());
         return false;
       }
     }
-    top.clk = 1;
-    top.eval();
-    if (context->gotError()) {
+    if (!sj_unit::clock_high(top)) {
       std::printf("FAIL %s: assertion failed in cycle %ld\n", name, cycle);
       return false;
     }
