@@ -169,7 +169,7 @@ path from an input port of `sj_top` to an output port that passes no flop),
 `mutants-check` (every row of the
 mutant table still finds its old text on its line), `coverage` and
 `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 63
+once, with line and user coverage, and runs the 16 unit tests and the 67
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test or when lines or branches of `rtl/` fall below 90%.
