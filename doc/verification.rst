@@ -397,8 +397,10 @@ of values has one cover per value, for example ``enc_tail_1`` to
 ``enc_tail_15``. The ``enc_`` and ``dec_`` covers are the same event in the
 write and the read direction. A cover point is counted over every
 instance of its checker, and the lane module has no lane number, so in the
-large build a lane cover shows that one of the direction's two lanes saw the
-event, not that both did.
+large build a ``sj_cover_lane_chk`` cover shows that one of the direction's
+two lanes saw the event. The key size covers ``lane0_*`` and ``lane1_*`` of
+``sj_cover_data_chk`` are taken at the lane inputs in ``sj_top`` and tell the
+lanes apart. ``lane1_*`` exists in the large build only.
 
 An error cover counts a failed egress beat under the code last reported for
 its context, which is the code of the I/O that the beat belongs to. Code 6
@@ -459,6 +461,11 @@ has no cover because nothing in the design reports it.
      - a data block enters a lane with a 128-bit or 256-bit key
      - ``sj_cover_lane_chk``
      - ``basic_enc``, ``basic_dec``
+   * - ``lane0_enc_aes128`` to ``lane1_dec_aes256``
+     - a data block enters lane 0 or 1 of a direction with a 128-bit or
+       256-bit key
+     - ``sj_cover_data_chk``
+     - ``basic_enc``, ``basic_dec`` (lane 1 in the large build)
    * - ``enc_lane_key_change``, ``dec_lane_key_change``
      - two data blocks in consecutive cycles of one lane with different
        keys
