@@ -121,7 +121,10 @@ formal:
 # Synthesis, timing and layout on ASAP7 with the OpenROAD flow in FLOW_HOME.
 # Layout runs outside the repository, in PNR_WORK.
 PNR_WORK ?= /tmp/storsjon_pnr
-PNR_UNITS ?= sj_aes_enc_round:1 sj_aes_dec_round:1 sj_egress@small sj_ingress sj_regs sj_ctx
+PNR_UNITS ?= sj_ingress@small sj_egress@small sj_ctx@small sj_regs@small sj_scope@small \
+  sj_xts_seq:enc@small sj_xts_seq:dec@small sj_cts@small sj_tweak_gen@small sj_tweak_jump@small \
+  sj_keymgr@small sj_aes_enc_round:1 sj_aes_enc_round:2 sj_aes_enc_round:14 sj_aes_dec_round:1 \
+  sj_aes_dec_round:2 sj_aes_dec_round:14 sj_ingress@large sj_egress@large sj_ctx@large sj_regs@large
 PNR_CORES ?= 2
 .PHONY: synth pnr
 synth:
