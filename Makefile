@@ -37,12 +37,14 @@ endif
 all: lint elab test
 
 # The CI gate. The tests run once, on the coverage builds, and count both as
-# the test result and for coverage. The formal target is not part of it yet
-# because the top-level order proof does not finish.
+# the test result and for coverage. The formal run leaves out the top-level
+# order proof and its cover task, because neither finishes in the time CI
+# allows (formal verification notes, "Top level").
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) mutants-check
+	$(MAKE) formal FORMAL_SKIP="top:order top:order_cover"
 	$(MAKE) coverage
 	$(MAKE) mutants
 
@@ -113,10 +115,12 @@ coverage:
 	BUILD=$(BUILD)/cov COVERAGE=1 $(TEST_LIST) bash dv/run_tests.sh; tests=$$?; \
 	BUILD=$(BUILD)/cov $(TEST_LIST) python3 dv/coverage.py && exit $$tests
 
-# SymbiYosys proofs in formal/, two engines at a time
+# SymbiYosys proofs in formal/, two engines at a time. FORMAL_SKIP names
+# job:task pairs to leave out.
+FORMAL_SKIP ?=
 .PHONY: formal
 formal:
-	@BUILD=$(BUILD) bash formal/run.sh
+	@BUILD=$(BUILD) FORMAL_SKIP="$(FORMAL_SKIP)" bash formal/run.sh
 
 # Synthesis, timing and layout on ASAP7 with the OpenROAD flow in FLOW_HOME.
 # Layout runs outside the repository, in PNR_WORK.

@@ -1,5 +1,6 @@
 // Cut inverse lane for the top-level proof: the real valid and tag pipeline
-// with the block carried beside the tag and the cipher replaced by a fixed mask
+// with the block carried beside the tag and the cipher replaced by a fixed mask,
+// another one for recombined blocks
 module sj_aes_dec_lane
   import sj_pkg::*;
   import sj_fv_pkg::*;
@@ -20,6 +21,7 @@ module sj_aes_dec_lane
 
   logic [LaneLatency-1:0] unused_stage_enable;
   logic [     BlockW-1:0] carried;
+  lane_tag_t              out_fields;
   logic                   unused_key;
 
   sj_lane_ctl #(
@@ -35,7 +37,12 @@ module sj_aes_dec_lane
       .stage_enable(unused_stage_enable)
   );
 
-  assign out_block  = carried ^ CipherMask;
+  if (TagW != LaneTagW) begin : g_tag_check
+    $error("the cut lane reads the recomb bit of a lane_tag_t tag");
+  end
+
+  assign out_fields = out_tag;
+  assign out_block  = carried ^ (out_fields.recomb ? RecombMask : CipherMask);
   assign unused_key = ^{in_key, in_key256};
 
 endmodule

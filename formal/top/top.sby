@@ -1,25 +1,34 @@
 [tasks]
-zeroize default
-order default
-cover
+zeroize zeroize_model default
+zeroize_cover zeroize_model default
+order order_model default
+order_cover order_model default
 
 [options]
 zeroize: mode prove
+zeroize_cover: mode cover
+zeroize_cover: depth 60
 order: mode bmc
-order: depth 80
-order: timeout 300
-cover: mode cover
-cover: depth 90
+order: depth 70
+order: timeout 900
+order_cover: mode cover
+order_cover: depth 70
+order_cover: timeout 900
 
 [engines]
 zeroize: abc pdr
+zeroize_cover: smtbmc yices
 order: abc bmc3
-cover: smtbmc yices
+order_cover: smtbmc yices
 
 [script]
-zeroize: read_slang -G CheckOrder=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
-order: read_slang -G CheckZeroize=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
-cover: read_slang -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
+# The order tasks run with a two-stage lane and short queues, so that a
+# stealing pair reaches egress in fewer cycles. Every unit is sized from the
+# package, so the edit reaches the lanes' delay lines as well.
+order_model: !sed -e 's/LaneLatency = 28;/LaneLatency = 2;/' -e 's/EgressDepth = 80;/EgressDepth = 8;/' -e 's/ChunkBufBeats = 64;/ChunkBufBeats = 8;/' -e 's/EgressHeaderDepth = 16;/EgressHeaderDepth = 4;/' -e 's/TweakQueueDepth = 8;/TweakQueueDepth = 4;/' -e 's/FirstTweakDepth = 4;/FirstTweakDepth = 2;/' rtl/sj_pkg.sv > sj_pkg_fv.sv
+order_model: !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' sj_pkg_fv.sv)" = 6
+zeroize_model: read_slang -G CheckOrder=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
+order_model: read_slang -G CheckZeroize=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv sj_pkg_fv.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
 setundef -anyseq
 prep -top sj_top_fv
 memory_map
