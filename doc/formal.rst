@@ -12,12 +12,15 @@ checker. The checkers sit under ``rtl/chk/``. The top-level builds bind
 every checker there, and a unit build binds the checkers its ``files.f``
 lists.
 
-``make formal`` runs every job with two engines at a time, writes the work
-folders and logs to ``build/formal``, prints one line per task and fails
-unless every task passes. In the run recorded below, on cores shared with
-other work, the jobs other than ``top`` took about 6 minutes and the
-top-level ``zeroize`` task almost 10. The ``order`` task never finishes, so
-``make formal`` fails on it.
+``make formal`` runs every default task of every job with two engines at a
+time, writes the work folders and logs to ``build/formal``, prints one line
+per task and the wall time of each job, and fails unless every task passes.
+``FORMAL_SKIP`` names ``job:task`` pairs to leave out. ``make ci`` runs
+``make formal`` without the two order tasks of the ``top`` job, which do not
+finish (see Top level), so ``make formal`` on its own still fails on them. In
+the recorded run of that CI part, with two engines at a time on a machine
+shared with layout runs, the jobs other than ``top`` took 4 min 48 s and the
+two zeroize tasks of ``top`` 9 min 4 s, 13 min 52 s in all.
 
 How the harnesses work
 ----------------------
@@ -72,7 +75,7 @@ whole job, with all its tasks including the cover tasks.
      - ``sj_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - k-induction, depth 4
      - pass, unbounded
-     - 3 s
+     - 4 s
    * - ``head_fifo``
      - ``sj_head_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - ``abc pdr``
@@ -97,39 +100,44 @@ whole job, with all its tasks including the cover tasks.
      - ``sj_tweak_jump``
      - ``abc pdr``
      - pass, unbounded
-     - 73 s
+     - 57 s
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
      - k-induction, depth 4
      - pass, unbounded
-     - 89 s
+     - 72 s
    * - ``egress``
-     - ``sj_egress``, one lane, package depths (48 pieces, 16 headers)
+     - ``sj_egress``, one lane, package depths (80 pieces, 16 headers)
      - ``abc bmc3``
      - pass, bounded at 10 cycles from reset
-     - 99 s
+     - 81 s
    * - ``ingress``
      - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, wired as in
        ``sj_ingress``, repacker pops free
      - k-induction, depth 3
      - pass, unbounded
-     - 85 s
-   * - ``top``, ``zeroize`` task
+     - 64 s
+   * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
-     - ``abc pdr``
-     - pass, unbounded
-     - 9 min 47 s
-   * - ``top``, ``order`` task
-     - as for ``zeroize``
-     - ``abc bmc3``, depth 80
-     - did not finish, no counterexample in frames 0 to 40, stopped
-       inside frame 41
-     - stopped from outside after 35 min 54 s, and after 27 min 51 s on a
-       repeat, short of a 40-minute limit
+     - ``abc pdr``, and ``smtbmc yices`` for the cover
+     - pass, unbounded. The cover reaches a finished zeroize at step 41.
+     - 3 min 28 s and 9 min 3 s, run side by side
+   * - ``top``, ``order``
+     - as for ``zeroize``, with the short pipeline of the order tasks
+     - ``abc bmc3``, depth 140
+     - did not finish. No counterexample in frames 0 to 28, then stopped by
+       the 900-second timeout inside frame 29.
+     - 15 min
+   * - ``top``, ``order_cover``
+     - as for ``order``
+     - ``smtbmc yices``, depth 140
+     - did not finish. A failed byte leaves at step 29, and nothing else is
+       reached up to step 32 before the 900-second timeout.
+     - 15 min
 
-Every job except ``top`` also has a cover task that must reach its cover
+Every job also has a cover task that must reach its cover
 statements (a full FIFO with the tracked entry leaving, a beat passing
 straight through the empty ready skid, the egress buffer RAM wrapping with the
 tracked piece inside, a fill beat reaching the repacker, the longest jump
@@ -193,10 +201,12 @@ Properties
      - a zeroize is done within 96 cycles of its command, under any traffic
      - ``sj_keymgr_chk`` (``zero_within_limit``)
    * - ``sj_top``
-     - every ingress byte leaves its direction's egress once, in the order of
-       its context's stream and under its own context, as its ciphertext
-       or as zero with the error flag, so an encrypt egress never carries
-       plaintext
+     - every ingress byte leaves its direction's egress once, under its own
+       context and at the place in its context's stream that ciphertext
+       stealing gives it, as its ciphertext or as zero with the error flag,
+       and every byte of an I/O that fails as a whole carries the flag. An
+       encrypt egress never carries plaintext, and no byte leaves without
+       passing the lane.
      - ``sj_top_stream_chk`` for the byte count of every context, and the
        top-level scoreboard for the data
 
@@ -221,16 +231,17 @@ covers several chunks with short, failed and full pieces and output
 backpressure. A piece that takes the buffer's RAM path all the way to the
 output needs more than 14 cycles and is not reached. The buffer itself,
 including its RAM path and the wrap of the RAM ring, is proved without a
-bound by ``egress_buf``, at the real depth of 48 as well as at small depths,
-and the header queue is an ``sj_fifo``. The ``ingress`` job needs no bound,
-because its helper assertions locate every beat in the 64-entry buffer.
+bound by ``egress_buf``, at depth 48 as well as at small depths (the
+package depth is 80), and the header queue is an ``sj_fifo``. The
+``ingress`` job needs no bound, because its helper assertions locate every
+beat in the 64-entry buffer.
 
 Top level
 ---------
 
 The top-level harness ``formal/top/sj_top_fv.sv`` runs the small build at
-``NumCtx`` 4 and ``NumSlots`` 2 with the cipher cut out. Four formal-only
-files in ``formal/top/`` replace RTL modules of the same name:
+``NumCtx`` 4, ``NumSlots`` 2 and ``NumNs`` 2 with the cipher cut out. Four
+formal-only files in ``formal/top/`` replace RTL modules of the same name:
 
 .. list-table::
    :header-rows: 1
@@ -240,7 +251,8 @@ files in ``formal/top/`` replace RTL modules of the same name:
    * - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
      - the real ``sj_lane_ctl`` pipeline of ``LaneLatency`` stages, carrying
        the block beside the tag, with the cipher replaced by XOR with a mask
-       whose bytes are all ``0x5a``
+       whose bytes are all ``0x5a``, or all ``0x3c`` when the tag marks a
+       recombined block
    * - ``sj_keymgr_unwrap``
      - a load ends after a free number of cycles with a free result of
        ``LoadOk``, ``LoadIntegrity`` or ``LoadSameKeys``
@@ -248,13 +260,85 @@ files in ``formal/top/`` replace RTL modules of the same name:
      - namespace commits, loads and zeroizes arrive as free pulses under the
        guards the APB register file applies, with no aborts
 
-With the mask cipher, XTS gives ciphertext = plaintext XOR mask whatever the
-tweak, so the harness knows the expected byte without modelling AES. A
-plaintext byte reaching the encrypt egress, a byte that skipped the lane, or
+With a mask cipher the tweak cancels, since XTS computes
+``E(P xor T) xor T``, so the harness knows every output byte without
+modelling AES or the tweak. In a unit without a tail a byte leaves at its
+own place as ``P xor 0x5a``. Ciphertext stealing moves bytes, and the harness
+follows them. For a unit of ``u = 16 m + b`` bytes with ``b`` > 0, the last
+``16 + b`` bytes leave as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input byte (offset in the unit)
+     - Leaves at
+     - Value
+   * - ``16 (m - 1) + i``, ``i < b``
+     - 16 bytes later, in the tail
+     - ``P xor 0x5a``
+   * - ``16 (m - 1) + i``, ``b <= i < 16``
+     - its own place
+     - ``P xor 0x66`` (through the lane twice)
+   * - ``16 m + i``, the tail
+     - 16 bytes earlier
+     - ``P xor 0x3c``
+
+The same table holds for both directions, because the decrypt side runs the
+held block through the lane first and the recombined block second, as the
+encrypt side does. The second mask matters. With one mask the bytes that
+pass the lane twice would leave as plaintext, so the harness could not tell
+them from bytes that skipped the cipher.
+
+A plaintext byte reaching the encrypt egress, a byte that skipped the lane,
+a byte under another context or at another place in its context's stream, or
 a tweak that differs before and after the lane all show as a wrong byte. The
-host is well behaved in this harness: framed chunks of at most 64 bytes on
-contexts below ``NumCtx``, descriptors with ``j`` = 0. Framing faults are
-covered by the ``ingress`` job.
+properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``byte_in_place``
+     - the tracked byte, where it leaves, is zero with the error flag, or
+       carries no error flag and the value of the table. A byte of an I/O
+       that must fail as a whole must carry the error flag.
+   * - ``enc_no_plaintext``
+     - a tracked encrypt byte never leaves with its plaintext value
+   * - ``byte_not_skipped``
+     - the tracked byte's context never emits past the byte's place before
+       the byte has left
+   * - ``enc_within_stream``, ``dec_within_stream``
+     - a context never emits more bytes than it has taken in, and every
+       egress beat names a context below ``NumCtx``
+
+For the order tasks the host keeps the rules of the interface that the
+harness needs to know each unit's layout. Every namespace has a unit size
+from 16 to 48 bytes, chosen freely at reset and used by every commit to it,
+and a commit always sets the unit range 0 to 255. There are no disables. A
+descriptor, held until its handshake, names a free context, a namespace below
+``NumNs``, a unit in range and 1 to 128 bytes, with ``j`` = 0. Its chunks, of
+1 to 64 bytes, follow it on its direction and stay inside the I/O. The
+harness works out whether the I/O must fail as a whole, in which case every
+byte must carry the error flag and no block is held. That is the case when
+the namespace is off, or when the I/O ends inside a held block or tail or off
+a block boundary, which the harness finds without a divide. To keep the
+namespace case exact, no commit runs or starts while a descriptor for an
+off namespace is presented. Units may still fail one by one
+(empty, loading or zeroized slot, or a namespace committed again), and a
+stealing pair of a failed unit leaves as zeros at the places of the table.
+Framing faults, overruns and idle chunks are covered by the ``ingress`` job
+and left out here. The ``zeroize`` tasks drop these host rules and keep
+only framed chunks on contexts below ``NumCtx``.
+
+The order tasks also run with a shorter pipeline. The script copies the
+package with ``LaneLatency`` 2, ``EgressDepth`` 8, ``ChunkBufBeats`` 8,
+``EgressHeaderDepth`` 4, ``TweakQueueDepth`` 4 and ``FirstTweakDepth`` 2, and
+checks that every edit took effect. Every unit sizes its delay lines,
+queues and credits from these constants, so the design stays consistent. A
+stealing pair passes a lane three times (its tweak, the held block and the
+recombined block), so at the real latency of 28 it could not reach egress
+before cycle 90 or so. The zeroize tasks use the real package.
 
 The cut models leave their free values undriven, and the script turns them
 into free inputs with ``setundef -anyseq`` before ``prep``, because
@@ -262,22 +346,48 @@ into free inputs with ``setundef -anyseq`` before ``prep``, because
 are constant zero and the zeroize proof passes without any zeroize ever
 starting.
 
-The zeroize property proves without a bound with ``abc pdr``, in 9 min 47 s
-in the recorded run on loaded cores. A key manager that holds its final write
-while a load runs fails it, so the proof is not vacuous. The order property
-does not finish. Every piece passes a 28-stage lane, so no byte can reach
-egress before cycle 41 or so. ``abc bmc3`` checks frames 0 to 40 in under
-two minutes, with no counterexample, and then stalls in frame 41. In the
-recorded runs, each given 40 minutes, frame 41 was still open after 25 and
-23 minutes when the runs were stopped from outside. A successful I/O, which
-needs its tweak from the same lane first, reaches egress only near cycle 80.
-The ``order`` task therefore stops at its 300-second timeout and
-``make formal`` fails on it, as it must until the proof is made tractable,
-for example with induction helpers in the sequencer and planner like those
-of the ingress job. The ``cover`` task of ``top.sby`` is not run by
-default, because its first cover statement also lies beyond cycle 40. It is
-run by hand (``sby -f formal/top/top.sby cover``) after a change to the
-top-level harness.
+Results
+~~~~~~~
+
+The zeroize property proves without a bound with ``abc pdr``. A key
+manager that holds its final write while a load runs fails it, so the proof
+is not vacuous, and ``zeroize_cover`` reaches a finished zeroize at step 41.
+
+The order tasks do not finish, so ``make ci`` leaves them out. Their depth of
+140 is our estimate of what the interleaved stealing case needs. A namespace
+commit takes about 70 cycles, because the scope unit's dividers take one
+step for each of the 64 bits of a unit number. A descriptor for a unit size
+that is not a multiple of 16 is accepted 38 cycles after it is presented,
+and the two I/Os, their tweaks and the recombined block need about 30
+cycles more. Until a commit finishes every I/O fails as a whole, so the early
+frames check failed I/Os only: where each byte leaves, under which context,
+and that it is zero with the error flag.
+
+In the recorded runs ``order_cover`` reached ``slot_loaded`` at step 6 and
+``failed_byte_out``, a tracked byte of a failed I/O leaving with the error
+flag, at step 29. It reached no other cover statement up to step 32 before
+its 900-second timeout, so no run has yet shown a successful byte or a
+stealing pair. ``abc bmc3`` checked frames 0 to 28 of ``order`` without a
+counterexample in under three minutes and then stayed in frame 29, the
+first frame where a byte can leave, until the timeout. Both tasks therefore
+fail in ``make formal``.
+
+Two other set-ups reached further but no more usefully. With every
+descriptor held back until its namespace is on, no traffic enters before
+the commit finishes, and ``abc bmc3`` checked frames 0 to 43 in 15 minutes
+(0 to 47 in 7 minutes with encrypt traffic only, set by the harness
+parameter ``Dirs``) without any byte reaching egress. At the real lane
+latency of 28, with idle chunks allowed and one mask for every pass, the
+solver stalled in frame 41. That harness expected every byte at its own
+place as ``P xor 0x5a``, which a correct design does not give for the last
+``16 + b`` bytes of a unit with a tail.
+
+To make the order proof finish, the commit has to leave the bound, for
+example with a cut model of the scope unit's command path like those of the
+register file and the unwrap engine, and the proof has to become unbounded,
+with helper assertions in the planner, sequencer, stealing unit and egress
+that tie their state to the harness's shadow state as the ``ingress`` job
+does.
 
 The file list of ``top.sby`` names the packages and the replaced modules and
 finds every other module by name in the ``rtl/`` folders (``-y``), so a new

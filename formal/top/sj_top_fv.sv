@@ -248,6 +248,7 @@ module sj_top_fv
   end
 
   // A descriptor holds until its handshake
+  logic                desc_on;
   logic                desc_wait_q;
   logic [    CtxW-1:0] desc_ctx_q;
   logic [     NsW-1:0] desc_ns_q;
@@ -272,6 +273,9 @@ module sj_top_fv
   end
 
   always_comb begin
+    if (CheckOrder != 0 && rst_n && desc_valid && !desc_on) begin
+      assume (!dut.reg_scope_commit);
+    end
     if (CheckOrder != 0 && rst_n && desc_wait_q) begin
       assume (desc_valid && desc_ctx == desc_ctx_q && desc_ns == desc_ns_q
               && desc_dir == desc_dir_q && desc_unit == desc_unit_q
@@ -282,21 +286,25 @@ module sj_top_fv
       if (CheckOrder != 0) begin
         assume (!busy_q[desc_index]);
         assume (desc_bytes != '0 && 32'(desc_bytes) <= MaxIoBytes);
-        assume (32'(desc_ns) < NumNs && dut.scope_seq_enable[NsIndexW'(desc_ns)]);
+        assume (32'(desc_ns) < NumNs);
+        assume (desc_on || !dut.scope_reg_busy);
         assume (Dirs[desc_dir]);
         assume (desc_unit <= UnitW'(LastUnit));
       end
     end
   end
 
-  // An I/O that ends inside a unit's held block or tail, or off a block
-  // boundary, fails as a whole and holds no block. The loop finds where the
+  // An I/O fails as a whole and holds no block when its namespace is off, or
+  // when it ends inside a unit's held block or tail or off a block boundary.
+  // No commit may start while a descriptor of an off namespace waits, so the
+  // namespace stays off until its checks are done. The loop finds where the
   // I/O ends in its last unit.
   logic [UnitBytesW-1:0] desc_unit_bytes;
   logic [  IoBytesW-1:0] desc_end;
   logic [UnitBytesW-1:0] desc_full;
   logic                  desc_fail;
 
+  assign desc_on = dut.scope_seq_enable[NsIndexW'(desc_ns)];
   assign desc_unit_bytes = unit_bytes_q[NsIndexW'(desc_ns)];
   assign desc_full = {desc_unit_bytes[UnitBytesW-1:4], 4'b0000};
 
@@ -307,8 +315,8 @@ module sj_top_fv
         desc_end = desc_end - IoBytesW'(desc_unit_bytes);
       end
     end
-    desc_fail = (desc_end != IoBytesW'(desc_unit_bytes))
-        && (desc_end[3:0] != '0 || desc_end >= IoBytesW'(desc_full));
+    desc_fail = !desc_on || ((desc_end != IoBytesW'(desc_unit_bytes))
+        && (desc_end[3:0] != '0 || desc_end >= IoBytesW'(desc_full)));
   end
 
   // Every context's I/O as the host sees it. A context is busy from its
@@ -390,8 +398,9 @@ module sj_top_fv
   // among zero bytes stands for any data. With the cut cipher every pass XORs
   // a constant, so the tweaks cancel and we know where the byte must leave and
   // with what value. In a unit with a tail, the first tail-size bytes of the
-  // last full block move back by a block, the rest of it passes the lane twice,
-  // and the tail moves forward by a block through the recombined pass only.
+  // last full block leave a block later, the rest of that block passes the
+  // lane twice, and the tail leaves a block earlier through the recombined
+  // pass only.
   logic                  pick_dir;
   logic                  pick_now;
   logic [ CtxIndexW-1:0] pick_ctx;
@@ -545,6 +554,12 @@ module sj_top_fv
   if (CheckOrder != 0) begin : g_order_cover
     always_comb begin
       if (rst_n) begin
+        namespace_on : cover (dut.scope_seq_enable != '0);
+        slot_loaded : cover (dut.km_reg_load_done && dut.km_reg_load_result == LoadOk);
+        io_accepted : cover (desc_take && !desc_fail);
+        failed_byte_out : cover (track_hit && out_tuser_error[track_dir_q] && track_must_fail_q);
+        enc_beat_out : cover (beat_out[DirEnc] && !out_tuser_error[DirEnc]);
+        dec_beat_out : cover (beat_out[DirDec] && !out_tuser_error[DirDec]);
         enc_byte_out : cover (track_hit && track_dir_q == DirEnc && !out_tuser_error[DirEnc]);
         dec_byte_out : cover (track_hit && track_dir_q == DirDec && !out_tuser_error[DirDec]);
         tail_byte_out : cover (track_hit && track_tail_q && !out_tuser_error[track_dir_q]);

@@ -7,12 +7,12 @@ order_cover order_model default
 [options]
 zeroize: mode prove
 zeroize_cover: mode cover
-zeroize_cover: depth 60
+zeroize_cover: depth 50
 order: mode bmc
-order: depth 70
+order: depth 140
 order: timeout 900
 order_cover: mode cover
-order_cover: depth 70
+order_cover: depth 140
 order_cover: timeout 900
 
 [engines]
