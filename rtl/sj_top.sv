@@ -81,6 +81,7 @@ module sj_top
 
   localparam int CreditW = $clog2(Lanes + 1);
   localparam int NumErrSrc = 8;
+  localparam int JumpTagW = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW;
 
   // Ingress
   logic           [          1:0]                  ing_ctx_hdr_valid;
@@ -149,6 +150,15 @@ module sj_top
   logic                                            twk_seq_lane_key256;
   logic                                            seq_twk_lane_valid;
   logic           [   BlockW-1:0]                  seq_twk_lane_block;
+  logic                                            twk_jump_valid;
+  logic                                            jump_twk_ready;
+  logic           [   BlockW-1:0]                  twk_jump_tweak;
+  logic           [BlockIdxW-1:0]                  twk_jump_block;
+  logic           [ JumpTagW-1:0]                  twk_jump_tag;
+  logic                                            jump_twk_valid;
+  logic                                            twk_jump_ready;
+  logic           [   BlockW-1:0]                  jump_twk_tweak;
+  logic           [ JumpTagW-1:0]                  jump_twk_tag;
   logic           [          1:0]                  twk_seq_tq_valid;
   logic           [          1:0]                  seq_twk_tq_ready;
   tweak_ent_t     [          1:0]                  twk_seq_tq;
@@ -412,9 +422,29 @@ module sj_top
     );
   end
 
-  // Tweak encryptions return from the write lane in the small build
-  assign seq_twk_lane_valid = unused_twk_lane_valid[DirEnc];
-  assign seq_twk_lane_block = unused_twk_lane_block[DirEnc];
+  // Tweak encryptions take a slot in the write lane in the small build and a
+  // lane of their own in the large build
+  if (Lanes == 1) begin : g_write_lane
+    assign seq_twk_lane_valid = unused_twk_lane_valid[DirEnc];
+    assign seq_twk_lane_block = unused_twk_lane_block[DirEnc];
+  end else begin : g_tweak_lane
+    logic unused_tweak_lane_tag;
+
+    sj_aes_enc_lane #(
+        .TagW(1)
+    ) u_tweak_lane (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (twk_seq_lane_valid),
+        .in_block (twk_seq_lane_block),
+        .in_key   (twk_seq_lane_key),
+        .in_key256(twk_seq_lane_key256),
+        .in_tag   (1'b0),
+        .out_valid(seq_twk_lane_valid),
+        .out_block(seq_twk_lane_block),
+        .out_tag  (unused_tweak_lane_tag)
+    );
+  end
 
   // A segment that waits for its egress header goes in the cycle the header
   // is taken. The gate sits here, between the units, so that neither unit has
@@ -486,7 +516,6 @@ module sj_top
   );
 
   sj_tweak_gen #(
-      .Lanes (Lanes),
       .NumCtx(NumCtx)
   ) u_tweak_gen (
       .clk                (clk),
@@ -507,6 +536,15 @@ module sj_top
       .twk_seq_lane_key256(twk_seq_lane_key256),
       .seq_twk_lane_valid (seq_twk_lane_valid),
       .seq_twk_lane_block (seq_twk_lane_block),
+      .twk_jump_valid     (twk_jump_valid),
+      .jump_twk_ready     (jump_twk_ready),
+      .twk_jump_tweak     (twk_jump_tweak),
+      .twk_jump_block     (twk_jump_block),
+      .twk_jump_tag       (twk_jump_tag),
+      .jump_twk_valid     (jump_twk_valid),
+      .twk_jump_ready     (twk_jump_ready),
+      .jump_twk_tweak     (jump_twk_tweak),
+      .jump_twk_tag       (jump_twk_tag),
       .twk_seq_tq_valid   (twk_seq_tq_valid),
       .seq_twk_tq_ready   (seq_twk_tq_ready),
       .twk_seq_tq         (twk_seq_tq),
@@ -518,6 +556,22 @@ module sj_top
       .twk_ctx_setup_ctx  (twk_ctx_setup_ctx),
       .twk_reg_err_valid  (twk_reg_err_valid),
       .twk_reg_err        (twk_reg_err)
+  );
+
+  sj_tweak_jump #(
+      .TagW(JumpTagW)
+  ) u_jump (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (twk_jump_valid),
+      .in_ready (jump_twk_ready),
+      .in_tweak (twk_jump_tweak),
+      .in_block (twk_jump_block),
+      .in_tag   (twk_jump_tag),
+      .out_valid(jump_twk_valid),
+      .out_ready(twk_jump_ready),
+      .out_tweak(jump_twk_tweak),
+      .out_tag  (jump_twk_tag)
   );
 
   sj_keymgr #(

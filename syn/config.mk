@@ -40,11 +40,16 @@ SJ_PARAMS_sj_egress = Lanes
 SJ_PARAMS_sj_scope = NumSlots NumNs
 SJ_PARAMS_sj_keymgr = NumSlots
 SJ_PARAMS_sj_cts = Lanes NumCtx
-SJ_PARAMS_sj_tweak_gen = Lanes NumCtx
+SJ_PARAMS_sj_tweak_gen = NumCtx
+SJ_PARAMS_sj_tweak_jump = TagW
 SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs Decrypt TweakSlot
 SJ_PARAMS_sj_aes_enc_round = Round
 SJ_PARAMS_sj_aes_dec_round = Round
 SJ_Round_$(SJ_BUILD) = $(or $(SJ_VARIANT),1)
+
+# The jump carries the tweak generator's jump tag (JumpTagW), 55 bits in
+# both builds
+SJ_TagW_$(SJ_BUILD) = 55
 
 # A sequencer is laid out one direction at a time, the write direction unless
 # the variant is dec. The small build's write direction carries the tweak slot.

@@ -5,12 +5,12 @@
 // Unit tweaks land in the tweak queue of their direction, first tweaks in the
 // first-tweak queue. A first tweak with a starting block j above 0 is then
 // multiplied by alpha^j in the jump, and every first tweak is written into the
-// tweak record in request order.
+// tweak record in request order. The lane and the jump sit beside us in sj_top.
 module sj_tweak_gen
   import sj_pkg::*;
 #(
-    parameter int Lanes  = 1,
-    parameter int NumCtx = 64
+    parameter  int NumCtx   = 64,
+    localparam int JumpTagW = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,13 +31,24 @@ module sj_tweak_gen
     output logic     [SlotW-1:0] twk_km_slot,
     input  key_rsp_t             km_twk_key,
 
-    // Slot in the write lane, small build only
+    // Encryption of N, in the write lane's slot or in a lane of our own
     output logic              twk_seq_lane_valid,
     output logic [BlockW-1:0] twk_seq_lane_block,
     output logic [  KeyW-1:0] twk_seq_lane_key,
     output logic              twk_seq_lane_key256,
     input  logic              seq_twk_lane_valid,
     input  logic [BlockW-1:0] seq_twk_lane_block,
+
+    // Alpha jump
+    output logic                 twk_jump_valid,
+    input  logic                 jump_twk_ready,
+    output logic [   BlockW-1:0] twk_jump_tweak,
+    output logic [BlockIdxW-1:0] twk_jump_block,
+    output logic [ JumpTagW-1:0] twk_jump_tag,
+    input  logic                 jump_twk_valid,
+    output logic                 twk_jump_ready,
+    input  logic [   BlockW-1:0] jump_twk_tweak,
+    input  logic [ JumpTagW-1:0] jump_twk_tag,
 
     // Tweak queues, one per direction
     output logic       [1:0] twk_seq_tq_valid,
@@ -307,38 +318,12 @@ module sj_tweak_gen
     lane_key256_q <= km_twk_key.key256;
   end
 
-  if (Lanes == 1) begin : g_write_lane
-    assign twk_seq_lane_valid = lane_valid_q;
-    assign twk_seq_lane_block = lane_block_q;
-    assign twk_seq_lane_key = lane_key_q;
-    assign twk_seq_lane_key256 = lane_key256_q;
-    assign lane_out_valid = seq_twk_lane_valid;
-    assign lane_out_block = seq_twk_lane_block;
-  end else begin : g_tweak_lane
-    logic lane_out_tag;
-    logic unused_lane_port;
-
-    sj_aes_enc_lane #(
-        .TagW(1)
-    ) u_tweak_lane (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (lane_valid_q),
-        .in_block (lane_block_q),
-        .in_key   (lane_key_q),
-        .in_key256(lane_key256_q),
-        .in_tag   (1'b0),
-        .out_valid(lane_out_valid),
-        .out_block(lane_out_block),
-        .out_tag  (lane_out_tag)
-    );
-
-    assign twk_seq_lane_valid = 1'b0;
-    assign twk_seq_lane_block = '0;
-    assign twk_seq_lane_key = '0;
-    assign twk_seq_lane_key256 = 1'b0;
-    assign unused_lane_port = ^{seq_twk_lane_valid, seq_twk_lane_block, lane_out_tag};
-  end
+  assign twk_seq_lane_valid = lane_valid_q;
+  assign twk_seq_lane_block = lane_block_q;
+  assign twk_seq_lane_key = lane_key_q;
+  assign twk_seq_lane_key256 = lane_key256_q;
+  assign lane_out_valid = seq_twk_lane_valid;
+  assign lane_out_block = seq_twk_lane_block;
 
   // Results ride beside the lane. The line is a packed shift register, one
   // flop stage per lane stage, because an unpacked array of this size is
@@ -497,21 +482,19 @@ module sj_tweak_gen
     jump_in_tag.epoch  = first_head.rec.epoch;
   end
 
-  sj_tweak_jump #(
-      .TagW($bits(jump_tag_t))
-  ) u_jump (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (jump_in_valid),
-      .in_ready (jump_in_ready),
-      .in_tweak (first_head.rec.tweak),
-      .in_block (block_head),
-      .in_tag   (jump_in_tag),
-      .out_valid(jump_out_valid),
-      .out_ready(jump_out_ready),
-      .out_tweak(jump_out_tweak),
-      .out_tag  (jump_out_tag)
-  );
+  if ($bits(jump_tag_t) != JumpTagW) begin : g_jump_tag_check
+    $error("JumpTagW does not match the jump tag");
+  end
+
+  assign twk_jump_valid = jump_in_valid;
+  assign jump_in_ready  = jump_twk_ready;
+  assign twk_jump_tweak = first_head.rec.tweak;
+  assign twk_jump_block = block_head;
+  assign twk_jump_tag   = jump_in_tag;
+  assign jump_out_valid = jump_twk_valid;
+  assign twk_jump_ready = jump_out_ready;
+  assign jump_out_tweak = jump_twk_tweak;
+  assign jump_out_tag   = jump_tag_t'(jump_twk_tag);
 
   // First tweak into the tweak record of its direction
   dir_e                  record_dir;

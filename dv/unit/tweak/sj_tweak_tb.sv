@@ -1,7 +1,9 @@
-// Tweak generator testbench top. The small-build generator uses a real
-// encrypt lane that also carries data blocks, as the sequencer's write lane
-// does. A large-build generator with its own lane runs beside it on the same
-// inputs, and any difference in their outputs raises mismatch.
+// Tweak generator testbench top. The first generator is wired as in the small
+// build, to a real encrypt lane that also carries data blocks, as the
+// sequencer's write lane does. A second one is wired as in the large build,
+// with a lane of its own, and runs beside it on the same inputs. Any
+// difference in their outputs raises mismatch. Each has its own jump, placed
+// beside it as in sj_top.
 module sj_tweak_tb
   import sj_pkg::*;
 (
@@ -142,6 +144,9 @@ module sj_tweak_tb
   logic                                    lane_out_valid;
   logic           [BlockW-1:0]             lane_out_block;
   logic                                    lane_out_tag;
+  logic           [       1:0]             gen_lane_out_valid;
+  logic                                    unused_lane_tag;
+  logic           [BlockW-1:0]             gen_lane_out_block  [2];
 
   for (genvar build = 0; build < 2; build++) begin : g_build
     sj_scope #(
@@ -168,8 +173,19 @@ module sj_tweak_tb
         .scope_twk_rsp    (gen_scope_rsp[build])
     );
 
+    localparam int JumpTagW = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW;
+
+    logic                 twk_jump_valid;
+    logic                 jump_twk_ready;
+    logic [   BlockW-1:0] twk_jump_tweak;
+    logic [BlockIdxW-1:0] twk_jump_block;
+    logic [ JumpTagW-1:0] twk_jump_tag;
+    logic                 jump_twk_valid;
+    logic                 twk_jump_ready;
+    logic [   BlockW-1:0] jump_twk_tweak;
+    logic [ JumpTagW-1:0] jump_twk_tag;
+
     sj_tweak_gen #(
-        .Lanes (build + 1),
         .NumCtx(64)
     ) u_tweak_gen (
         .clk                (clk),
@@ -188,8 +204,17 @@ module sj_tweak_tb
         .twk_seq_lane_block (gen_lane_block[build]),
         .twk_seq_lane_key   (gen_lane_key[build]),
         .twk_seq_lane_key256(gen_lane_key256[build]),
-        .seq_twk_lane_valid (lane_out_valid && lane_out_tag),
-        .seq_twk_lane_block (lane_out_block),
+        .seq_twk_lane_valid (gen_lane_out_valid[build]),
+        .seq_twk_lane_block (gen_lane_out_block[build]),
+        .twk_jump_valid     (twk_jump_valid),
+        .jump_twk_ready     (jump_twk_ready),
+        .twk_jump_tweak     (twk_jump_tweak),
+        .twk_jump_block     (twk_jump_block),
+        .twk_jump_tag       (twk_jump_tag),
+        .jump_twk_valid     (jump_twk_valid),
+        .twk_jump_ready     (twk_jump_ready),
+        .jump_twk_tweak     (jump_twk_tweak),
+        .jump_twk_tag       (jump_twk_tag),
         .twk_seq_tq_valid   (gen_tq_valid[build]),
         .seq_twk_tq_ready   (tq_ready),
         .twk_seq_tq         (gen_tq[build]),
@@ -202,7 +227,43 @@ module sj_tweak_tb
         .twk_reg_err_valid  (gen_err_valid[build]),
         .twk_reg_err        (gen_err[build])
     );
+
+    sj_tweak_jump #(
+        .TagW(JumpTagW)
+    ) u_jump (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (twk_jump_valid),
+        .in_ready (jump_twk_ready),
+        .in_tweak (twk_jump_tweak),
+        .in_block (twk_jump_block),
+        .in_tag   (twk_jump_tag),
+        .out_valid(jump_twk_valid),
+        .out_ready(twk_jump_ready),
+        .out_tweak(jump_twk_tweak),
+        .out_tag  (jump_twk_tag)
+    );
   end
+
+  // The small build's generator shares the write lane, the large build's has
+  // a lane of its own
+  assign gen_lane_out_valid[0] = lane_out_valid && lane_out_tag;
+  assign gen_lane_out_block[0] = lane_out_block;
+
+  sj_aes_enc_lane #(
+      .TagW(1)
+  ) u_tweak_lane (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gen_lane_valid[1]),
+      .in_block (gen_lane_block[1]),
+      .in_key   (gen_lane_key[1]),
+      .in_key256(gen_lane_key256[1]),
+      .in_tag   (1'b0),
+      .out_valid(gen_lane_out_valid[1]),
+      .out_block(gen_lane_out_block[1]),
+      .out_tag  (unused_lane_tag)
+  );
 
   // Write lane shared with data, tweaks first
   sj_aes_enc_lane #(
@@ -261,7 +322,7 @@ module sj_tweak_tb
     mismatch = (gen_ready[0] != gen_ready[1]) || (gen_km_rd[0] != gen_km_rd[1]) ||
         (gen_km_rd[0] && gen_km_slot[0] != gen_km_slot[1]) ||
         (gen_tq_valid[0] != gen_tq_valid[1]) || (gen_init_valid[0] != gen_init_valid[1]) ||
-        (gen_setup_done[0] != gen_setup_done[1]) || (gen_lane_valid[1] != 1'b0) ||
+        (gen_setup_done[0] != gen_setup_done[1]) || (gen_lane_valid[0] != gen_lane_valid[1]) ||
         (gen_busy[0] != gen_busy[1]) || (gen_done[0] != gen_done[1]) ||
         (gen_err_valid[0] != gen_err_valid[1]) || (gen_err_valid[0] && gen_err[0] != gen_err[1]);
     for (int dir = 0; dir < 2; dir++) begin
