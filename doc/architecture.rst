@@ -74,6 +74,10 @@ Units
      - ``sj_tweak_gen``
      - E_KT(N) for every unit, tweak queues, first tweaks into the tweak
        record
+   * - alpha jump
+     - ``sj_tweak_jump``
+     - first tweak times alpha^j for a start at block ``j``, placed in
+       ``sj_top`` beside the tweak generator
    * - XTS lane sequencer
      - ``sj_xts_seq``
      - tweak per piece, key read, pre- and post-XOR, egress credits, tweak
@@ -81,7 +85,8 @@ Units
    * - AES lanes
      - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
      - forward and inverse cipher, 28 stages, key per block, placed in
-       ``sj_top`` beside the sequencer of their direction
+       ``sj_top`` beside the sequencer of their direction, and in the large
+       build one more encrypt lane for the tweak generator
    * - ciphertext stealing
      - ``sj_cts``
      - steal record, the held block of each context, recombined blocks sent
@@ -202,10 +207,24 @@ Key read (``*_km_*``)
    slot RAMs has exactly one reader.
 
 Lane slot for tweaks (``twk_seq_lane_*``)
-   In the small build the tweak generator drives ``twk_seq_lane_*`` from flops.
-   A valid request takes the write lane's input in that same cycle and the
-   sequencer issues no data there. The raw cipher output comes back on
+   The tweak generator drives ``twk_seq_lane_*`` from flops. In the small
+   build a valid request takes the write lane's input in that same cycle and
+   the sequencer issues no data there. In the large build the same ports feed
+   the tweak generator's own encrypt lane (``g_tweak_lane.u_tweak_lane`` in
+   ``sj_top``). Either way the raw cipher output comes back on
    ``seq_twk_lane_*`` exactly ``LaneLatency`` cycles later.
+
+Alpha jump (``twk_jump_*``, ``jump_twk_*``)
+   The tweak generator offers the head of its first-tweak queue to the jump
+   when ``j`` is above 0 and the head has not failed. A request carries the
+   encrypted first tweak, ``j`` and a ``JumpTagW``-bit tag (direction,
+   context, slot, generation, key size, namespace and epoch), and is taken
+   when ``jump_twk_ready`` is high, which is only while the jump is idle. The
+   product comes back on ``jump_twk_*`` with its tag and stays until
+   ``twk_jump_ready``, the ready of the tweak record port of the tag's
+   direction. The jump is instantiated in ``sj_top`` rather than in the
+   generator, so that the generator stays under the cell count of one layout
+   run.
 
 Lane input and output (``seq_lane_*``, ``lane_seq_*``)
    Each sequencer drives the inputs of its direction's lanes on ``seq_lane_*``
@@ -471,13 +490,14 @@ never stalls and results keep grant order. A granted request goes through
 the resolver, the K_T read and one encryption in the write lane (or in its
 own lane in the large build), and reaches the head of its queue 36 cycles
 after the grant. First tweaks wait in a four-entry queue. A head with ``j``
-above 0 goes through the jump (``sj_tweak_jump``), which multiplies by
-``alpha^(2^k)`` for each set bit ``k`` of ``j`` from a generated table of 20
-constants, using a digit-serial GF(2^128) multiplier that takes 32 bits a
-cycle (``sj_gf128_mul``). A jump takes ``3 + 5 * popcount(j)`` cycles, at most
-103, and ``j = 0`` skips it. The record write pulses setup done. A first tweak
-that failed on its scope or slot reports its code here, because the
-sequencer finds the record already failed.
+above 0 goes through the jump (``sj_tweak_jump``, beside the generator in
+``sj_top``), which multiplies by ``alpha^(2^k)`` for each set bit ``k`` of
+``j`` from a generated table of 20 constants, using a digit-serial GF(2^128)
+multiplier that takes 32 bits a cycle (``sj_gf128_mul``). A jump takes
+``3 + 5 * popcount(j)`` cycles, at most 103, and ``j = 0`` skips it. The
+record write pulses setup done. A first tweak that failed on its scope or
+slot reports its code here, because the sequencer finds the record already
+failed.
 
 XTS lane sequencer
 ~~~~~~~~~~~~~~~~~~
