@@ -117,12 +117,16 @@ costs its direction about one cipher latency of idle slots.
   not run side by side, and `sj_regs` still had 12,491 violations open at
   80% of its first pass. `doc/implementation.rst` gives the stages and the
   paths fixed on the way.
-- `make formal` fails because the top-level order and no-plaintext proof
-  at 4 contexts and 2 slots does not finish: no counterexample up to cycle
-  40, while a whole I/O needs about 80 cycles, and it was stopped after 36
-  minutes. Every other job passes, unbounded except the egress job (10
-  cycles), and the top-level zeroize proof takes about 10 minutes. So
-  `formal` is not part of `make ci`. `doc/formal.rst` has the details.
+- The top-level order and no-plaintext proof (tasks `order` and
+  `order_cover` of `formal/top/top.sby`) does not finish, so `make ci` runs
+  `make formal` without those two tasks, and `make formal` alone fails on
+  them. With a two-stage lane and short queues, `abc bmc3` finds no
+  counterexample in frames 0 to 28 and then stays in frame 29, the first
+  frame in which a byte can leave, until its 15-minute time-out. The cover
+  task reaches a failed byte at step 29 and no passed byte by step 32. The
+  interleaved stealing case needs about 140 cycles, because a namespace
+  commit alone takes about 70. Every other task passes, including the
+  unbounded zeroize proof and its cover. `doc/formal.rst` has the details.
 - A descriptor whose checks meet a disable or commit of its namespace may
   fail (code 1, no block held) or run, and the scoreboard follows both byte
   counts until the egress tells them apart. It cannot follow an overrun or a
@@ -166,13 +170,14 @@ make ci
 (Yosys reads both builds and fails on a latch, a combinational loop, an
 undriven or a multiply driven net, and `syn/port_paths.py` fails on any
 path from an input port of `sj_top` to an output port that passes no flop),
-`mutants-check` (every row of the
-mutant table still finds its old text on its line), `coverage` and
-`mutants`. `coverage` builds every unit testbench and the top-level builds
+`mutants-check` (every row of the mutant table still finds its old text on
+its line), `formal` without the top-level order tasks (see the known
+issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
 once, with line and user coverage, and runs the 16 unit tests and the 67
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
-on a failing test or when lines or branches of `rtl/` fall below 90%.
+on a failing test, when lines or branches of `rtl/` fall below 90%, or when
+a cover point of the test plan is never hit.
 `mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv` to a
 copy of the design and rebuilds only the testbench its test needs, built
 like the coverage run so that the compiler cache (`ccache`, when installed)
@@ -181,8 +186,8 @@ test` runs the same tests on builds without coverage, `make soak` runs the
 random soak test on more seeds for longer, and `make formal` runs the
 SymbiYosys proofs in `formal/`.
 
-The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, and
-OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
+The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
+yices and bitwuzla, and OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
 (with `ccache`) and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
 Verilator's `_Slow` files (constructors and initial values) are compiled at
 -O0 and the rest at -O1 (`COPT`), which roughly halves a top-level build
