@@ -37,9 +37,11 @@ for spec in "$@"; do
     > "$run/signoff.log" 2>&1 || status=1
   cat "$run/signoff.txt"
 
-  # Netlist from unknown state, for the unit that has a gate-level testbench
+  # Final netlist from unknown state. Every unit takes the reset check, and
+  # egress also passes one chunk through its own testbench.
+  netlist=$(ls "$run"/results/asap7/*/base/6_final.v)
+  python3 "$root/syn/tb/sj_gate_reset.py" "$netlist" "$unit" "$run/gate" || status=1
   if [[ $unit == sj_egress ]]; then
-    netlist=$(ls "$run"/results/asap7/*/base/6_final.v)
     lanes=2
     [[ $build == small ]] && lanes=1
     iverilog -g2012 -DSJ_LANES=$lanes -o "$run/gate.vvp" -s sj_egress_gate_tb \
