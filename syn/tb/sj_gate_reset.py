@@ -46,11 +46,41 @@ def read_ports(netlist, module):
     return ports
 
 
+def extract(netlist, module, path):
+    """Copies the module and the netlist modules below it, so a unit of a
+    whole-chip netlist compiles on its own."""
+    header = re.compile(r"^\s*module\s+(\\\S+|\w+)")
+    instance = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(")
+    blocks = {}
+    name = None
+    with open(netlist, encoding="utf-8", errors="replace") as text:
+        for line in text:
+            if name is None:
+                match = header.match(line)
+                if match:
+                    name = match.group(1)
+                    blocks[name] = [line]
+                continue
+            blocks[name].append(line)
+            if line.strip().startswith("endmodule"):
+                name = None
+    wanted = [module]
+    for current in wanted:
+        for line in blocks.get(current, []):
+            match = instance.match(line)
+            if match and match.group(1) in blocks and match.group(1) not in wanted:
+                wanted.append(match.group(1))
+    with open(path, "w", encoding="utf-8") as out:
+        for current in wanted:
+            out.writelines(blocks.get(current, []))
+
+
 def is_control(name):
     return name.rsplit("_", 1)[-1] in CONTROL_WORDS
 
 
 def testbench(module, ports):
+    label = module.lstrip("\\").replace("\\", "/").replace('"', "")
     names = {name for _, _, name in ports}
     has_reset = "rst_n" in names
     inputs = [p for p in ports if p[0] == "input" and p[2] not in ("clk", "rst_n")]
@@ -77,7 +107,7 @@ def testbench(module, ports):
         "  int checks = 0;",
         "",
         "  task automatic fail(string message);",
-        f'    $display("FAIL gate_reset {module}: %s at %0.1f ns", message, $realtime);',
+        f'    $display("FAIL gate_reset {label}: %s at %0.1f ns", message, $realtime);',
         "    $fatal(1);",
         "  endtask",
         "",
@@ -91,7 +121,7 @@ def testbench(module, ports):
             f"    repeat ({RESET_CYCLES}) @(negedge clk);",
             "    rst_n = 1'b1;",
             f"    repeat ({IDLE_CYCLES}) @(negedge clk);",
-            f'    $display("PASS gate_reset {module} (%0d checks, {len(checked)} control outputs)",'
+            f'    $display("PASS gate_reset {label} (%0d checks, {len(checked)} control outputs)",'
             " checks);",
             "    $finish;",
             "  end",
@@ -129,7 +159,7 @@ def testbench(module, ports):
             '      if ($isunknown(checked)) fail("outputs unknown after known inputs");',
             "      @(negedge clk);",
             "    end",
-            f'    $display("PASS gate_reset {module} (%0d checks, {len(checked)} outputs flushed)",'
+            f'    $display("PASS gate_reset {label} (%0d checks, {len(checked)} outputs flushed)",'
             " checks);",
             "    $finish;",
             "  end",
@@ -154,6 +184,8 @@ def main():
         print(f"FAIL gate_reset {args.module}: no such module in {args.netlist}")
         return 1
     text, checked = testbench(args.module, ports)
+    netlist = os.path.join(args.out, "gate_reset_netlist.v")
+    extract(args.netlist, args.module, netlist)
     tb = os.path.join(args.out, "gate_reset_tb.sv")
     with open(tb, "w", encoding="utf-8") as out:
         out.write(text)
@@ -165,7 +197,7 @@ def main():
     stdcells = sorted(os.path.join(cells, f) for f in os.listdir(cells) if "RVT" in f)
     vvp = os.path.join(args.out, "gate_reset.vvp")
     log = os.path.join(args.out, "gate_reset.log")
-    compile_cmd = ["iverilog", "-g2012", "-o", vvp, "-s", "sj_gate_reset_tb", tb, args.netlist,
+    compile_cmd = ["iverilog", "-g2012", "-o", vvp, "-s", "sj_gate_reset_tb", tb, netlist,
                    *stdcells, os.path.join(cells, "empty.v"), *models]
     run_cmd = ["vvp", "-n", vvp] + (["+no_reset"] if args.no_reset else [])
     with open(log, "w", encoding="utf-8") as out:
