@@ -627,19 +627,92 @@ placer search 100 um for a free site.
 Gate-level reset check
 ----------------------
 
-For the egress run, ``make pnr`` also simulates the final netlist in Icarus
-with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and our macro
-models. ``syn/tb/sj_egress_gate_tb.sv`` starts from unknown state, holds the
-data inputs unknown, and requires every control output (``m_tvalid``,
-``eg_ctx_hdr_ready``, ``eg_seq_credit`` and ``eg_ctx_free_valid``) to be
-known from the second cycle of reset on. It then sends one 16-byte chunk
-and checks the beat, the context free and the returned credit, so a
+Every unit that ``make pnr`` lays out also goes through a reset check on its
+final netlist (``6_final.v``), in Icarus with the ASAP7 cell models
+(``*RVT*.v`` and ``empty.v``) and our macro models.
+``syn/tb/sj_gate_reset.py`` reads the unit's port list from the netlist,
+writes a testbench into the run folder and simulates it. The netlist starts
+from unknown state, ``rst_n`` is unknown until it is asserted a quarter
+cycle in, and it is released after four cycles. The check then runs 16 more
+cycles.
+
+The ports are sorted by the last word of their name. Control words are
+``valid``, ``ready``, ``offer``, ``wait``, ``credit``, ``busy``, ``done``,
+``pending``, ``start``, ``commit``, ``disable``, ``rd``, ``enable``,
+``irq``, ``pready`` and ``pslverr`` (and ``tvalid``, ``tready``, ``psel``
+and ``penable``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driven or checked
+   * - input ending in ``ready``
+     - a random known value every cycle
+   * - other control input, or an input ending in ``sel``
+     - 0 (a select comes from a reset register)
+   * - every other input
+     - unknown throughout
+   * - output ending in a control word
+     - must be known at every sample from the second cycle of reset to the
+       end
+   * - every other output
+     - not checked
+
+The AES round units have no reset and no control output, because a
+round only moves data and the valid bits travel beside it in
+``sj_lane_ctl``. For them the check drives every input with random known
+values and requires every output to be known after eight cycles, so it shows
+that no part of the round holds an unknown value that known inputs cannot
+flush. It says nothing about reset.
+
+For egress, ``syn/tb/sj_egress_gate_tb.sv`` also runs. It sends one 16-byte
+chunk and checks the beat, the context free and the returned credit, so a
 netlist that does not clock cannot pass.
 
-The check passed on the final netlist of the egress run (``PASS
-sj_egress_gate (123 checks)``). The same testbench fails at the second
-cycle when the reset is never asserted, which shows that the cell models do
-start from unknown state.
+The script runs by hand on any netlist, with the unit's module name and a
+run folder outside the repository, and it takes a unit out of a whole-chip
+netlist too::
+
+   python3 syn/tb/sj_gate_reset.py NETLIST sj_regs /tmp/gate_regs
+
+RESULTS_RESET
+
+Netlist test
+------------
+
+``make gate`` runs one top-level test on the small build's netlist from
+``make synth`` (``GATE_NETLIST``, by default ``build/synth/small/netlist.v``).
+``syn/tb/sj_top_gate_tb.sv`` is a plain testbench that runs both on the RTL
+in Verilator, which must pass first, and on the netlist in Icarus with the
+cell and macro models. The expected data comes from OpenSSL through
+``syn/tb/sj_top_gate_vectors.cpp``, which writes its vectors into the build
+folder, so nothing in the test is taken from the design.
+
+The test goes through these steps:
+
+#. Start from unknown state with unknown data inputs, assert the reset a
+   quarter cycle in and hold it for four cycles. The control outputs
+   (``enc_in_tready``, ``dec_in_tready``, ``enc_out_tvalid``,
+   ``dec_out_tvalid``, ``desc_ready``, ``pready``, ``pslverr`` and ``irq``)
+   must be known from the second cycle of reset to the end of the test, and
+   all but ``pslverr`` must be low while the reset is asserted.
+#. Wait for ``STATUS.km_ready`` and commit namespace 0 as a linear scope of
+   32-byte units on slot 0.
+#. Load a random XTS-AES-128 key into slot 0, wrapped by OpenSSL (RFC 3394)
+   under a random ``rot_kek``, and check the load result and the slot state.
+#. Encrypt one 32-byte I/O (unit ``0x1234``, two beats in one chunk) and
+   compare the egress beats and sideband with OpenSSL's XTS.
+#. Decrypt one 32-byte I/O of random ciphertext (unit ``0x5678``) the same
+   way.
+#. Check that no context or descriptor error was raised and that both
+   contexts are free.
+
+Every APB access must take exactly one wait state. The test fails on a
+changed byte of the wrapped key (load result 2), of the expected ciphertext
+or of the expected plaintext, which was tried on the RTL.
+
+RESULTS_GATE
 
 What was not run
 ----------------
