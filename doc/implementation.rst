@@ -676,7 +676,52 @@ netlist too::
 
    python3 syn/tb/sj_gate_reset.py NETLIST sj_regs /tmp/gate_regs
 
-RESULTS_RESET
+No layout run had written a final netlist when this check was written, so it
+was run by hand on the flow's synthesis netlists (``1_2_yosys.v``) of the
+runs in progress and on every unit module of the small build's netlist from
+``make synth``. ``sj_cts`` is not a module of that netlist and was not
+checked on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Unit
+     - Result
+   * - flow synthesis, small
+     - ``sj_regs``
+     - pass, 7 control outputs
+   * - flow synthesis, large
+     - ``sj_ctx``
+     - fail, ``ctx_ing_seg_hdr_wait`` unknown at 2.5 ns, in reset
+   * - flow synthesis, large, round 14
+     - ``sj_aes_enc_round``
+     - pass, 385 output bits flushed
+   * - ``make synth``, small
+     - ``sj_ingress`` (both), ``sj_egress`` (both), ``sj_regs``,
+       ``sj_scope``, ``sj_keymgr``, ``sj_tweak_gen``, ``sj_aes_enc_lane``,
+       ``sj_aes_dec_lane``
+     - pass
+   * - ``make synth``, small
+     - ``sj_ctx``
+     - fail, as above
+   * - ``make synth``, small
+     - ``sj_xts_seq`` (both)
+     - fail, ``seq_ing_ready`` unknown at 10.5 ns, two cycles after reset
+
+Both failures are listed as known issues. ``sj_ctx`` decodes
+``ctx_ing_seg_hdr_wait`` from the head entry of its segment queue, which has
+no reset, whether or not a segment is offered. ``sj_xts_seq`` reads
+``ing_seq_group.tq_pop`` into ``seq_ing_ready`` while ``ing_seq_valid`` is
+low. In both cases ``sj_top`` qualifies the signal with a valid or offer
+that is low, so the top-level outputs stay known (see below), but a unit
+that is taped out on its own should not depend on that.
+
+Each check took 4 to 34 s and at most 1.6 GB (the sequencer). With
+``--no-reset`` the reset is never asserted, and the check fails at the first
+sample, ``FAIL gate_reset sj_regs: control outputs 00xxxxx, reset 1 at 2.5
+ns``. The whole ``sj_top`` netlist fails the same way. This shows that the
+netlists do start from unknown state.
 
 Netlist test
 ------------
@@ -712,7 +757,48 @@ Every APB access must take exactly one wait state. The test fails on a
 changed byte of the wrapped key (load result 2), of the expected ciphertext
 or of the expected plaintext, which was tried on the RTL.
 
-RESULTS_GATE
+The test passed on the RTL and on the small netlist of the latest ``make
+synth`` run (503,645 cells and 48 macros in its cell report), in the same
+number of cycles. The figures are wall-clock times on the shared machine,
+with layouts running beside them. The whole of ``make gate`` took 8 minutes
+(478 s) with the Verilator build partly in the compiler cache, and at most
+5.1 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+     - Result
+   * - Verilator build of the RTL testbench, no cache
+     - 3 min 35 s
+     - 0.8 GB
+     - 
+   * - RTL run
+     - 0.2 s
+     - 
+     - ``PASS sj_top_gate (1394 checks, 1139 cycles)``
+   * - Icarus compile of the netlist
+     - 58 s
+     - 5.1 GB
+     - 
+   * - netlist run
+     - 4 min 39 s
+     - 1.9 GB
+     - ``PASS sj_top_gate (1394 checks, 1139 cycles)``
+   * - netlist run without reset (``+no_reset``)
+     - 39 s
+     - 1.9 GB
+     - ``FAIL sj_top_gate: control outputs xxxxx00x, reset 1 at cycle 1``
+
+The cycle count starts at the first sample, 2.5 ns in, so cycle 1 of the
+failing run is the second cycle of the clock.
+
+The test covers XTS-AES-128 only, one context per direction, no
+backpressure and no error path. XTS-AES-256, ciphertext stealing, zeroize
+and the large build were not run on a netlist, and no timing (SDF) was
+annotated, so the netlist run checks logic and reset, not timing.
 
 What was not run
 ----------------

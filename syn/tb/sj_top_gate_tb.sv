@@ -469,9 +469,10 @@ module sj_top_gate_tb;
     end
   end
 
-  // Egress beats, with their sideband
+  // Egress beats, with their sideband. They are taken a little ahead of the
+  // other samples, so the waiting loop sees a beat in the cycle it arrives.
   always @(negedge clk) begin
-    #0.5;
+    #0.4;
     if (rst_n === 1'b1 && enc_out_tvalid === 1'b1 && enc_out_tready === 1'b1) begin
       checks++;
       if (enc_out_tuser_ctx !== EncCtx || enc_out_tuser_bytes !== ChunkBytesW'(ChunkBytes) ||
