@@ -157,7 +157,7 @@ gate:
 	@mkdir -p $(BUILD)/gate/rtl
 	g++ -std=c++17 -O1 -Idv/model -o $(BUILD)/gate/vectors syn/tb/sj_top_gate_vectors.cpp -lcrypto
 	$(BUILD)/gate/vectors $(BUILD)/gate/vectors.hex
-	$(VERILATOR) --binary --timing -j $(JOBS) -Wno-fatal --timescale 1ns/10ps -DSJ_RTL \
+	$(VERILATOR) --binary --timing -j $(JOBS) -Wno-fatal --timescale 1ns/10ps \
 	  -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)" -Mdir $(BUILD)/gate/rtl -o Vtb \
 	  --top-module sj_top_gate_tb -f rtl/sj_files.f syn/tb/sj_top_gate_tb.sv \
 	  > $(BUILD)/gate/rtl/build.log 2>&1 || (tail -40 $(BUILD)/gate/rtl/build.log; exit 1)

@@ -676,10 +676,10 @@ netlist too::
 
    python3 syn/tb/sj_gate_reset.py NETLIST sj_regs /tmp/gate_regs
 
-No layout run had written a final netlist when this check was written, so it
-was run by hand on the flow's synthesis netlists (``1_2_yosys.v``) of the
-runs in progress and on every unit module of the small build's netlist from
-``make synth``. ``sj_cts`` is not a module of that netlist and was not
+Only the layout of encrypt round 14 had written its final netlist when
+this check was written, so it was also run by hand on the flow's synthesis
+netlists (``1_2_yosys.v``) of the runs in progress and on every unit module
+of the small build's netlist from ``make synth``. ``sj_cts`` is not a module of that netlist and was not
 checked on its own.
 
 .. list-table::
@@ -688,6 +688,9 @@ checked on its own.
    * - Netlist
      - Unit
      - Result
+   * - final layout, large, round 14
+     - ``sj_aes_enc_round``
+     - pass, 385 output bits flushed
    * - flow synthesis, small
      - ``sj_regs``
      - pass, 7 control outputs

@@ -8,9 +8,6 @@ module sj_top_gate_tb;
   import sj_pkg::*;
 
   localparam int Lanes = 1;
-  localparam int NumSlots = 32;
-  localparam int NumCtx = 64;
-  localparam int NumNs = 8;
   localparam int BeatW = Lanes * BlockW;
   localparam int BeatBytes = BeatW / 8;
   localparam int ResetCycles = 4;
@@ -119,16 +116,8 @@ module sj_top_gate_tb;
   logic rot_kek_valid = 1'b0;
   logic irq;
 
-`ifdef SJ_RTL
-  sj_top #(
-      .Lanes   (Lanes),
-      .NumSlots(NumSlots),
-      .NumCtx  (NumCtx),
-      .NumNs   (NumNs)
-  ) u_dut (
-`else
+  // The RTL's parameter defaults are the small build
   sj_top u_dut (
-`endif
       .clk                 (clk),
       .rst_n               (rst_n),
       .enc_in_tvalid       (enc_in_tvalid),
@@ -245,7 +234,7 @@ module sj_top_gate_tb;
     pprot = 3'b000;
     drive_point();
     penable = 1'b1;
-    waited = 0;
+    waited  = 0;
     forever begin
       #0.5;
       if (pready === 1'b1) break;
@@ -253,7 +242,7 @@ module sj_top_gate_tb;
       drive_point();
     end
     if (waited != 1) fail($sformatf("APB access to 0x%03x took %0d wait states", addr, waited));
-    read_data = prdata;
+    read_data  = prdata;
     read_error = pslverr;
     drive_point();
     psel = 1'b0;
@@ -326,7 +315,7 @@ module sj_top_gate_tb;
   task automatic send_chunk(input logic dir, input logic [CtxW-1:0] ctx, input int at);
     int beat;
     int waited;
-    beat = 0;
+    beat   = 0;
     waited = 0;
     drive_point();
     while (beat < ChunkBytes / BeatBytes) begin
@@ -364,7 +353,8 @@ module sj_top_gate_tb;
     int waited;
     waited = 0;
     while ((dir == 1'b0 ? enc_beats.size() : dec_beats.size()) < ChunkBytes / BeatBytes) begin
-      if (++waited > EgressLimit) fail($sformatf("%s egress chunk never left", dir ? "dec" : "enc"));
+      if (++waited > EgressLimit)
+        fail($sformatf("%s egress chunk never left", dir ? "dec" : "enc"));
       sample_point();
     end
     for (int i = 0; i < ChunkBytes / BeatBytes; i++) begin
