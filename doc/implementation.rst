@@ -627,19 +627,181 @@ placer search 100 um for a free site.
 Gate-level reset check
 ----------------------
 
-For the egress run, ``make pnr`` also simulates the final netlist in Icarus
-with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and our macro
-models. ``syn/tb/sj_egress_gate_tb.sv`` starts from unknown state, holds the
-data inputs unknown, and requires every control output (``m_tvalid``,
-``eg_ctx_hdr_ready``, ``eg_seq_credit`` and ``eg_ctx_free_valid``) to be
-known from the second cycle of reset on. It then sends one 16-byte chunk
-and checks the beat, the context free and the returned credit, so a
+Every unit that ``make pnr`` lays out also goes through a reset check on its
+final netlist (``6_final.v``), in Icarus with the ASAP7 cell models
+(``*RVT*.v`` and ``empty.v``) and our macro models.
+``syn/tb/sj_gate_reset.py`` reads the unit's port list from the netlist,
+writes a testbench into the run folder and simulates it. The netlist starts
+from unknown state, ``rst_n`` is unknown until it is asserted a quarter
+cycle in, and it is released after four cycles. The check then runs 16 more
+cycles.
+
+The ports are sorted by the last word of their name. Control words are
+``valid``, ``ready``, ``offer``, ``wait``, ``credit``, ``busy``, ``done``,
+``pending``, ``start``, ``commit``, ``disable``, ``rd``, ``enable``,
+``irq``, ``pready`` and ``pslverr`` (and ``tvalid``, ``tready``, ``psel``
+and ``penable``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driven or checked
+   * - input ending in ``ready``
+     - a random known value every cycle
+   * - other control input, or an input ending in ``sel``
+     - 0 (a select comes from a reset register)
+   * - every other input
+     - unknown throughout
+   * - output ending in a control word
+     - must be known at every sample from the second cycle of reset to the
+       end
+   * - every other output
+     - not checked
+
+The AES round units have no reset and no control output, because a
+round only moves data and the valid bits travel beside it in
+``sj_lane_ctl``. For them the check drives every input with random known
+values and requires every output to be known after eight cycles, so it shows
+that no part of the round holds an unknown value that known inputs cannot
+flush. It says nothing about reset.
+
+For egress, ``syn/tb/sj_egress_gate_tb.sv`` also runs. It sends one 16-byte
+chunk and checks the beat, the context free and the returned credit, so a
 netlist that does not clock cannot pass.
 
-The check passed on the final netlist of the egress run (``PASS
-sj_egress_gate (123 checks)``). The same testbench fails at the second
-cycle when the reset is never asserted, which shows that the cell models do
-start from unknown state.
+The script runs by hand on any netlist, with the unit's module name and a
+run folder outside the repository, and it takes a unit out of a whole-chip
+netlist too::
+
+   python3 syn/tb/sj_gate_reset.py NETLIST sj_regs /tmp/gate_regs
+
+Only the layout of encrypt round 14 had written its final netlist when
+this check was written, so it was also run by hand on the flow's synthesis
+netlists (``1_2_yosys.v``) of the runs in progress and on every unit module
+of the small build's netlist from ``make synth``. ``sj_cts`` is not a module of that netlist and was not
+checked on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Unit
+     - Result
+   * - final layout, large, round 14
+     - ``sj_aes_enc_round``
+     - pass, 385 output bits flushed
+   * - flow synthesis, small
+     - ``sj_regs``
+     - pass, 7 control outputs
+   * - flow synthesis, large
+     - ``sj_ctx``
+     - fail, ``ctx_ing_seg_hdr_wait`` unknown at 2.5 ns, in reset
+   * - flow synthesis, large, round 14
+     - ``sj_aes_enc_round``
+     - pass, 385 output bits flushed
+   * - ``make synth``, small
+     - ``sj_ingress`` (both), ``sj_egress`` (both), ``sj_regs``,
+       ``sj_scope``, ``sj_keymgr``, ``sj_tweak_gen``, ``sj_aes_enc_lane``,
+       ``sj_aes_dec_lane``
+     - pass
+   * - ``make synth``, small
+     - ``sj_ctx``
+     - fail, as above
+   * - ``make synth``, small
+     - ``sj_xts_seq`` (both)
+     - fail, ``seq_ing_ready`` unknown at 10.5 ns, two cycles after reset
+
+Both failures are listed as known issues. ``sj_ctx`` decodes
+``ctx_ing_seg_hdr_wait`` from the head entry of its segment queue, which has
+no reset, whether or not a segment is offered. ``sj_xts_seq`` reads
+``ing_seq_group.tq_pop`` into ``seq_ing_ready`` while ``ing_seq_valid`` is
+low. In both cases ``sj_top`` qualifies the signal with a valid or offer
+that is low, so the top-level outputs stay known (see below), but a unit
+that is taped out on its own should not depend on that.
+
+Each check took 4 to 34 s and at most 1.6 GB (the sequencer). With
+``--no-reset`` the reset is never asserted, and the check fails at the first
+sample, ``FAIL gate_reset sj_regs: control outputs 00xxxxx, reset 1 at 2.5
+ns``. The whole ``sj_top`` netlist fails the same way. This shows that the
+netlists do start from unknown state.
+
+Netlist test
+------------
+
+``make gate`` runs one top-level test on the small build's netlist from
+``make synth`` (``GATE_NETLIST``, by default ``build/synth/small/netlist.v``).
+``syn/tb/sj_top_gate_tb.sv`` is a plain testbench that runs both on the RTL
+in Verilator, which must pass first, and on the netlist in Icarus with the
+cell and macro models. The expected data comes from OpenSSL through
+``syn/tb/sj_top_gate_vectors.cpp``, which writes its vectors into the build
+folder, so nothing in the test is taken from the design.
+
+The test goes through these steps:
+
+#. Start from unknown state with unknown data inputs, assert the reset a
+   quarter cycle in and hold it for four cycles. The control outputs
+   (``enc_in_tready``, ``dec_in_tready``, ``enc_out_tvalid``,
+   ``dec_out_tvalid``, ``desc_ready``, ``pready``, ``pslverr`` and ``irq``)
+   must be known from the second cycle of reset to the end of the test, and
+   all but ``pslverr`` must be low while the reset is asserted.
+#. Wait for ``STATUS.km_ready`` and commit namespace 0 as a linear scope of
+   32-byte units on slot 0.
+#. Load a random XTS-AES-128 key into slot 0, wrapped by OpenSSL (RFC 3394)
+   under a random ``rot_kek``, and check the load result and the slot state.
+#. Encrypt one 32-byte I/O (unit ``0x1234``, two beats in one chunk) and
+   compare the egress beats and sideband with OpenSSL's XTS.
+#. Decrypt one 32-byte I/O of random ciphertext (unit ``0x5678``) the same
+   way.
+#. Check that no context or descriptor error was raised and that both
+   contexts are free.
+
+Every APB access must take exactly one wait state. The test fails on a
+changed byte of the wrapped key (load result 2), of the expected ciphertext
+or of the expected plaintext, which was tried on the RTL.
+
+The test passed on the RTL and on the small netlist of the latest ``make
+synth`` run (503,645 cells and 48 macros in its cell report), in the same
+number of cycles. The figures are wall-clock times on the shared machine,
+with layouts running beside them. The whole of ``make gate`` took 8 minutes
+(478 s) with the Verilator build partly in the compiler cache, and at most
+5.1 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+     - Result
+   * - Verilator build of the RTL testbench, no cache
+     - 3 min 35 s
+     - 0.8 GB
+     - 
+   * - RTL run
+     - 0.2 s
+     - 
+     - ``PASS sj_top_gate (1394 checks, 1139 cycles)``
+   * - Icarus compile of the netlist
+     - 58 s
+     - 5.1 GB
+     - 
+   * - netlist run
+     - 4 min 39 s
+     - 1.9 GB
+     - ``PASS sj_top_gate (1394 checks, 1139 cycles)``
+   * - netlist run without reset (``+no_reset``)
+     - 39 s
+     - 1.9 GB
+     - ``FAIL sj_top_gate: control outputs xxxxx00x, reset 1 at cycle 1``
+
+The cycle count starts at the first sample, 2.5 ns in, so cycle 1 of the
+failing run is the second cycle of the clock.
+
+The test covers XTS-AES-128 only, one context per direction, no
+backpressure and no error path. XTS-AES-256, ciphertext stealing, zeroize
+and the large build were not run on a netlist, and no timing (SDF) was
+annotated, so the netlist run checks logic and reset, not timing.
 
 What was not run
 ----------------
