@@ -530,7 +530,7 @@ module sj_planner
   assign seg_twk_ok = !seg_head.seg.tq_pop || twk_credit_q != '0;
   assign seg_hdr_ok = !ctx_ing_seg_hdr_wait || eg_pop;
   assign ctx_ing_seg_offer = seg_head_valid && seg_twk_ok;
-  assign ctx_ing_seg_hdr_wait = seg_head.needs_hdr && hdr_credit_q == '0;
+  assign ctx_ing_seg_hdr_wait = seg_head_valid && seg_head.needs_hdr && hdr_credit_q == '0;
   assign seg_valid = ctx_ing_seg_offer && seg_hdr_ok;
   assign ctx_ing_seg = seg_head.seg;
   assign seg_pop = seg_valid && ing_ctx_seg_ready;

@@ -239,7 +239,7 @@ module sj_xts_seq
 
   // While a tail waits we keep one credit back for its recombined block
   assign credit_ok = credit_q >= CreditCountW'(piece_count) + CreditCountW'(wait_q);
-  assign tweak_ok = !ing_seq_group.tq_pop || twk_seq_tq_valid;
+  assign tweak_ok = !(ing_seq_valid && ing_seq_group.tq_pop) || twk_seq_tq_valid;
   assign seq_ing_ready = live_q && advance && credit_ok && tweak_ok;
   assign accept = ing_seq_valid && seq_ing_ready;
   assign seq_twk_tq_ready = accept && ing_seq_group.tq_pop;
