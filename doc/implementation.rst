@@ -711,14 +711,23 @@ checked on its own.
    * - ``make synth``, small
      - ``sj_xts_seq`` (both)
      - fail, ``seq_ing_ready`` unknown at 10.5 ns, two cycles after reset
+   * - flow synthesis, small, after the fix below
+     - ``sj_ctx``
+     - pass, 10 control outputs
+   * - flow synthesis, small, decrypt, after the fix below
+     - ``sj_xts_seq``
+     - pass, 9 control outputs
 
-Both failures are listed as known issues. ``sj_ctx`` decodes
+The two failures were fixed in the RTL. ``sj_ctx`` decoded
 ``ctx_ing_seg_hdr_wait`` from the head entry of its segment queue, which has
-no reset, whether or not a segment is offered. ``sj_xts_seq`` reads
-``ing_seq_group.tq_pop`` into ``seq_ing_ready`` while ``ing_seq_valid`` is
-low. In both cases ``sj_top`` qualifies the signal with a valid or offer
-that is low, so the top-level outputs stay known (see below), but a unit
-that is taped out on its own should not depend on that.
+no reset, whether or not a segment was offered, and ``sj_xts_seq`` read
+``ing_seq_group.tq_pop`` into ``seq_ing_ready`` while ``ing_seq_valid`` was
+low. ``sj_top`` qualified both with a valid or offer that was low, so the
+top-level outputs stayed known (see below), but a unit that is taped out on
+its own should not depend on that. The flag now includes the offer and the
+tweak check includes the valid, which changes no handshake. The layouts of
+``sj_ctx`` (large) and of the encrypt-direction sequencer were started on
+the RTL before this fix.
 
 Each check took 4 to 34 s and at most 1.6 GB (the sequencer). With
 ``--no-reset`` the reset is never asserted, and the check fails at the first
