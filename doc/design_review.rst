@@ -47,7 +47,8 @@ exist yet says so.
      - data corruption, hang
      - A setup-pending bit per context, set at accept and cleared when the
        first tweak is written, holds the planner's header.
-     - ``top-small-first_beat_after_desc``, ``unit-ctx``
+     - ``top-small-first_beat_after_desc``, ``top-large-first_beat_after_desc``,
+       ``unit-ctx``
    * - DR4
      - Reset, or an I/O that ended abnormally, leaves 7 open bytes in a
        carry record. The next I/O on the context shifts every block by 7.
@@ -192,7 +193,8 @@ exist yet says so.
        handshake, and the segment queue has a third entry so the wait costs
        no rate.
      - ``make elab`` (no input to output path at the ports of ``sj_top``),
-       ``make pnr`` (``sj_ctx``, routing not finished), ``unit-ctx``,
+       ``make pnr`` (``sj_ctx``, large build, met setup after global routing,
+       detailed route not finished), ``unit-ctx``,
        ``top-small-latency``, ``top-large-latency``
    * - DR20
      - ``sj_ctx`` after clock tree synthesis. ``ctx_ing_hdr_ready`` came
@@ -207,7 +209,7 @@ exist yet says so.
        through an empty skid in the cycle it arrives, so the latency stays
        at 40 cycles. The segment queue keeps its head in entry 0
        (``sj_head_fifo``), so the segment port leaves flops.
-     - ``make pnr`` (``sj_ctx`` meets setup after clock tree synthesis,
-       routing not finished), ``unit-ctx``, ``top-small-latency``,
+     - ``make pnr`` (``sj_ctx``, large build, meets setup after global
+       routing, detailed route not finished), ``unit-ctx``, ``top-small-latency``,
        ``top-large-latency``, ``top-small-throughput_small``,
        ``top-large-throughput_large_512``

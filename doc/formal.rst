@@ -20,7 +20,9 @@ per task and the wall time of each job, and fails unless every task passes.
 finish (see Top level), so ``make formal`` on its own still fails on them. In
 the recorded run of that CI part, with two engines at a time on a machine
 shared with layout runs, the jobs other than ``top`` took 4 min 48 s and the
-two zeroize tasks of ``top`` 9 min 4 s, 13 min 52 s in all.
+two zeroize tasks of ``top`` 9 min 4 s, 13 min 52 s in all. In the
+``.ci/run`` on two cores the jobs other than ``top`` took 3 min 42 s and
+``top`` 16 min 25 s.
 
 How the harnesses work
 ----------------------

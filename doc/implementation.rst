@@ -16,7 +16,7 @@ both read their settings from ``syn/``.
      - Contents
    * - ``syn/config.mk``
      - flow configuration, one for every unit (``SJ_UNIT``, ``SJ_BUILD``,
-       ``SJ_ROUND``)
+       ``SJ_VARIANT``)
    * - ``syn/constraint.sdc``
      - the clock and the port budgets, shared by every run
    * - ``syn/synth.tcl``, ``syn/sta.tcl``
@@ -28,7 +28,8 @@ both read their settings from ``syn/``.
    * - ``syn/models/``
      - simulation models of those macros
    * - ``syn/tb/``
-     - the RAM wrapper check and the gate-level reset check
+     - the RAM wrapper check, the gate-level reset check and the netlist
+       test of ``make gate``
 
 Constraints
 -----------
@@ -358,6 +359,18 @@ changed no logic: eqy proved the planner before and after it equivalent
 for 64 and 256 contexts in both directions, and ``make elab`` counts the
 same cells and flops for ``sj_top`` before and after.
 
+The small build was synthesized again after that split, with the same
+scripts, and gave the same worst slack of +91 ps (TNS 0) with 503,645
+cells, 79,293 um2 and 48 macros. That run is the netlist of the netlist
+test below. Neither build has been synthesized since the AES lanes, the
+large build's tweak lane and the alpha jump moved into ``sj_top`` beside
+their units, since the S-boxes started sharing ``sj_aes_field_inv``, or
+since the two reset fixes described under the gate-level reset check. The
+moves change only the hierarchy, the S-box change was proved equivalent by
+a SAT miter in Yosys for both S-boxes, and ``make elab`` counts the same
+86,320 cells and 1,804 flops for the small ``sj_top`` as before the moves.
+The table above keeps the instance names of the earlier hierarchy.
+
 The paths that failed in the run before, and their fixes in the RTL:
 
 .. list-table::
@@ -397,25 +410,47 @@ Layout
 ------
 
 ``make pnr PNR_WORK=<folder>`` runs the flow once per entry of
-``PNR_UNITS``, in ``PNR_WORK/<unit>_<build>``, which must be outside the
-repository. An entry is ``unit[:round][@build]``. The flow runs up to
-``finish`` with ``NUM_CORES`` set from ``PNR_CORES`` (2 unless given), and ``syn/pnr_report.tcl`` then reads the
-final database with its extracted parasitics and writes ``signoff.txt``.
-Cell counts leave out fill, tap and decap cells.
+``PNR_UNITS``, in ``PNR_WORK/<unit>_<build>`` (with ``_<variant>``
+appended where the entry has one), which must be outside the repository.
+An entry is ``unit[:variant][@build]``. The variant is the round of an AES
+round unit or the direction (``enc`` or ``dec``) of a sequencer, and the
+build is large unless given. The flow runs up to ``finish`` with
+``NUM_CORES`` set from ``PNR_CORES`` (2 unless given). ``syn/pnr_report.tcl``
+then reads the final database with its extracted parasitics and writes
+``signoff.txt``, and the entry fails on negative setup or hold slack at
+either corner (the recovery and removal checks of the reset pins
+included), on an unrouted net, on a router DRC violation, or when the
+router's DRC report is missing. The gate-level reset check below runs on
+every final netlist. Cell counts leave out fill, tap and decap cells.
 
-A run may take at most 40,000 cells, so three units are laid out in part.
+The default list holds every unit of the small build, rounds 1, 2 and 14 of
+both AES lanes, and the large build's ingress, egress, context unit and
+register file, whose sizes differ from the small build's. A run may take at
+most 40,000 cells, so some units are laid out in parts.
 
-* An AES lane is about 130,000 cells. It is a chain of 14 identical round
-  modules, so a round is laid out on its own (``sj_aes_enc_round`` and
-  ``sj_aes_dec_round``, ``SJ_ROUND=1``, the round that also adds the
-  initial key). Note that a round's input budget of half a cycle is
-  pessimistic for rounds 2 to 14, which are fed by the previous round's
-  flops.
-* Egress is laid out at the small build's size (``sj_egress@small``, one
-  lane, buffer in macros). In the large build it is about 23,500 cells a
-  direction in ``make synth``, within one run, but it has not been laid out
-  at that size.
+* An AES lane is about 130,000 cells, a chain of 14 round modules, so it is
+  laid out a round at a time. Round 1 also adds the initial key, round 2
+  holds the other half of the AES-256 key schedule, and round 14 has no
+  MixColumns and the final key. Rounds 3 to 13 repeat round 2's logic with
+  other constants. A round's input budget of half a cycle is pessimistic
+  for rounds 2 to 14, which are fed by the previous round's flops.
+* The sequencers' lanes, the large build's tweak lane and the alpha-jump
+  multiplier are instantiated in ``sj_top`` beside the sequencer and the
+  tweak generator, so these units are laid out without them. The flow's
+  synthesis gives about 24,000 cells for a small-build sequencer,
+  38,850 for the tweak generator and 11,805 for ``sj_tweak_jump``.
+* The large build's sequencers (about 40,300 cells each), scope resolver
+  (about 77,000) and key manager (about 46,000) are not in the list. Their
+  small-build versions are.
 * The whole of ``sj_top`` is synthesized and timed only.
+
+Every run uses 45% core utilization and a placement density of 0.60,
+except the large build's register file (30%, 0.50) and context unit (35%,
+0.55). Both are mostly wide multiplexers into flop arrays and records, and
+at 45% their detailed routes had not converged.
+
+The runs of this round, each on two cores of a machine shared with the
+other layouts and with CI:
 
 .. list-table::
    :header-rows: 1
@@ -430,112 +465,128 @@ A run may take at most 40,000 cells, so three units are laid out in part.
      - Hold BC (ps)
      - DRC
      - Unrouted nets
-   * - ``sj_aes_enc_round`` (round 1)
-     - large
-     - 14,553
-     - 1,729
-     - 9.7
-     - 28.8
-     - 487.0
-     - 16.2
-     - 0
-     - 0
-   * - ``sj_aes_dec_round`` (round 1)
-     - large
-     - 13,091
-     - 1,611
-     - 13.7
-     - 15.8
-     - 481.5
-     - 10.6
-     - 0
-     - 0
-   * - ``sj_egress``
+     - Sign-off
+   * - ``sj_regs``
      - small
-     - 11,179 and 3 macros
-     - 2,285
-     - 371.6
-     - 55.6
-     - 628.0
-     - 4.2
+     - 13,910
+     - 1,605
+     - 268.8
+     - 17.9
+     - 583.8
+     - 39.7
      - 0
      - 0
-   * - ``sj_ingress``
+     - pass
+   * - ``sj_aes_enc_round`` (round 14)
      - large
-     - 22,016 and 9 macros
-     - 4,975
-     - 18.0
-     - 55.4
-     - 300.1
-     - 5.8
+     - 11,481
+     - 1,414
+     - 85.2
+     - 13.0
+     - 515.8
+     - 45.1
      - 0
      - 0
+     - pass
+   * - ``sj_aes_dec_round`` (round 14)
+     - large
+     - 12,108
+     - 1,476
+     - 79.5
+     - 17.3
+     - 520.2
+     - 44.3
+     - 0
+     - 0
+     - pass
 
 The slacks are the worst of all paths at that corner, including the
-recovery and removal checks of the reset pins, and are measured on the
-final database with parasitics extracted by OpenRCX. These are the last
-complete layouts, made on an earlier RTL. They met the sign-off rules that
-``make pnr`` now enforces (every net routed, no router DRC violation, and
-no negative setup or hold slack at either corner, with a failure also when
-the router's DRC report is missing). The rounds and egress were laid out
-before the minimum input delay was raised from 30 ps to 100 ps, which only
-made their hold checks harder, and egress also had ``rst_n`` driven by a
-``BUFx2``.
+recovery and removal checks of the reset pins, measured on the final
+database with parasitics extracted by OpenRCX.
 
-All six entries of the default list were laid out again on the present
-RTL, two or three cores each on a machine shared with the syntheses and
-CI. The ``sj_ctx`` run read the planner before its segment builder and
-stealing count moved into modules of their own, which eqy proved
-equivalent. The worst slow-corner setup slack at each stage, as the flow
-reports it:
+Five more runs did not pass. Their worst slow-corner setup slack at each
+stage, as the flow reports it:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Build
      - Cells after synthesis
      - Floorplan (ps)
      - Detailed placement (ps)
      - After clock tree (ps)
-     - Routed
-   * - ``sj_aes_enc_round`` (round 1)
-     - 10,659
-     - -62.9
-     - -80.9
-     - 0
-     - passes
-   * - ``sj_aes_dec_round`` (round 1)
-     - 10,281
-     - -102.5
-     - -128.9
-     - 0
-     - passes
-   * - ``sj_egress`` (small)
-     - 9,569
-     - 0
-     - 0
-     - 0
-     - passes
-   * - ``sj_ingress``
-     - 18,891
-     - 0
-     - 0
-     - 0
-     - stopped in the third router pass
-   * - ``sj_regs``
-     - 31,822
-     - 0
-     - 0
-     - 0
-     - stopped in the first router pass
+     - End of the run
+   * - ``sj_scope``
+     - small
+     - 26,528
+     - -285.1
+     - -443.2
+     - -406.4
+     - stopped after the clock tree
+   * - ``sj_xts_seq`` (enc)
+     - small
+     - 24,714
+     - -603.3
+     - -725.1
+     - -695.7
+     - stopped in detailed route
+   * - ``sj_tweak_gen``
+     - small
+     - 38,850
+     - -339.3
+     - -403.4
+     - -395.4
+     - stopped in detailed route
    * - ``sj_ctx``
-     - 36,739
-     - +14.7
-     - +65.3
-     - +35.0
-     - not finished
+     - large
+     - 36,050
+     - +42.4
+     - +17.2
+     - -7.7
+     - ended by the out-of-memory killer in the router's first pass
+   * - ``sj_regs``
+     - large
+     - 31,822
+     - +289.3
+     - n/a
+     - n/a
+     - stopped in global placement
 
-The runs that pass sign-off:
+The worst path of each of the first three runs goes straight from an input
+port to an output port, which the half-cycle port budgets leave no time
+for. In ``sj_scope`` the intake's namespace (``ctx_scope_ns``) selects the
+table entry it reads back (``scope_ctx_entry``) in the same cycle. In
+``sj_xts_seq`` the key response (``km_seq_key``) decides the next key read
+(``seq_km_rd``). In ``sj_tweak_gen`` a result of the alpha jump
+(``jump_twk_valid``) reaches the error report (``twk_reg_err_valid``), a
+path that became a port-to-port path when the jump moved into ``sj_top``.
+Inside ``sj_top`` each of these runs from a flop in one unit to a flop in
+the next and meets timing in ``make synth``, and ``make elab`` looks for
+such paths at the ports of ``sj_top`` only. Each needs a register on one
+side in the RTL, which has not been done, so these runs were stopped once
+the failure was clear, to give their cores to the others.
+
+The large ``sj_ctx`` run failed after the clock tree on ``ctx_eg_hdr``,
+which leaves the egress header queue through its read multiplexer and
+carries about 440 ps of insertion delay at 35% utilization, and the repair
+after global routing brought the slack back above zero. Its detailed route
+had 4,832 violations open at 60% of the router's first pass, at 13.2 GB,
+when the kernel's out-of-memory killer ended it. The large ``sj_regs`` run
+was stopped in placement to keep memory for the small units. In the round
+before, at 45% utilization, the ``sj_ctx`` route still had 1,656 violations
+open after the router's second pass, and the ``sj_regs`` route had 12,491
+open at 80% of its first pass.
+
+The runs of ``sj_ctx``, ``sj_keymgr``, ``sj_ingress`` and ``sj_egress``
+(small), ``sj_egress`` and ``sj_ingress`` (large), ``sj_cts``,
+``sj_tweak_jump``, and rounds 1 and 2 of both lanes had not passed or had
+not been started by the end of this round, so they have no sign-off
+figures yet.
+
+Three units passed sign-off in the round before, on RTL that this round
+changed only by the S-boxes' shared inverter, which a SAT miter in Yosys
+proved equivalent for both S-boxes:
 
 .. list-table::
    :header-rows: 1
@@ -581,24 +632,14 @@ The runs that pass sign-off:
      - 0
      - 0
 
-The egress netlist also passes the gate-level reset check below.
-
-The other runs did not finish, because the detailed router needs 7 to 14 GB
-for these units and the machine has 23 GB. ``sj_regs`` was stopped at 80% of
-the router's first pass (12,491 violations open, 1 hour 48 minutes in) to
-make room for ``sj_ctx``, and ``sj_ingress`` was stopped in its third pass
-with 637 violations open when CI started. The ``sj_ctx`` route still had
-1,656 violations open after its second router pass, with the router at 13.9
-GB, and had not finished. So ``make pnr`` has not yet passed for its default
-unit list.
-
 Once the clock tree is built, a path from a flop to an output port also
-carries the launch clock's insertion delay, 250 to 400 ps in these units,
+carries the launch clock's insertion delay, 250 to 440 ps in these units,
 while the output budget still ends at half the cycle of the ideal clock.
 So a unit's flop-to-output logic has to fit in roughly 450 to 600 ps,
 which ``make synth`` with its ideal clocks does not show. The runs before
 these found four such paths and one combinational input-to-output path,
 now fixed in the RTL:
+
 
 * ``irq`` in ``sj_regs`` (-53 ps after the clock tree) was the OR over the
   pending context errors, and now leaves a flop one cycle later.
@@ -815,14 +856,15 @@ annotated, so the netlist run checks logic and reset, not timing.
 What was not run
 ----------------
 
-* The whole of ``sj_top`` and the full AES lanes were not laid out, and
-  egress was laid out only at the small build's size. Their timing is
-  known only from ``make synth``, before placement.
-* Only round 1 of each lane was laid out. The other rounds differ in the
-  key schedule constants and in the AES-128 and AES-256 bypass logic.
-* ``sj_xts_seq``, ``sj_scope``, ``sj_tweak_gen`` and ``sj_keymgr`` were
-  not laid out, and ``sj_regs``, ``sj_ingress`` and ``sj_ctx`` were not
-  routed to the end on the present RTL.
-* The synthesized netlist has not been run through a top-level test. The
-  gate-level check covers egress only.
+* The whole of ``sj_top`` and the full AES lanes were not laid out. Their
+  timing is known only from ``make synth``, before placement.
+* Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
+  only in the key schedule constants.
+* ``make pnr`` has not run its whole default list in one round. The units
+  without a passing run in the tables above have no sign-off.
+* Neither build has been synthesized since the hierarchy moves and the two
+  reset fixes. ``make gate`` ran on the small netlist from before them.
+* The netlist test covers one XTS-AES-128 chunk each way. Stealing,
+  XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
+  nor was the large build's netlist, and no run used SDF timing.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.

@@ -659,14 +659,16 @@ one arm of an ``if`` or of a ``?:`` operator. A point is hit when any instance
 in any test hits it. Continuous assignments carry no points, so structural
 files such as ``sj_top.sv`` report none, and the figure says more about
 control flow than about datapath expressions. Files under ``rtl/chk/`` count
-only for their ``cover property`` statements, of which there is one
-(``failed_span_inside_beat`` in ``sj_top_fail_chk``).
+only for their ``cover property`` statements: the cover points of the test
+plan above and ``failed_span_inside_beat`` in ``sj_top_fail_chk``. A cover
+point counts once over every instance and both builds.
 
 The target fails when a test fails, when lines or branches over ``rtl/`` fall
 below 90%, when a cover property is never hit, or when a test writes no data.
 Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
 their reasons: state-case default arms that no encoding reaches, the alpha
-table's default arm, and an elaboration-time function of the scope resolver.
+table's default arm, an elaboration-time function of the scope resolver, and
+the cover point of a full tweak queue.
 
 In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
 618 lines (99.7%) and 840 of 840 branches (100%) over ``rtl/``, with 12

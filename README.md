@@ -97,26 +97,64 @@ with any data, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,343 cells | +67 ps, 1,118,495 cells | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,645 cells (RTL before the hierarchy moves and the reset fixes) | +67 ps, 1,118,495 cells (RTL before the planner split) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 616 of 618 lines (99.7%), 840 of 840 branches, with 12 waived points | | `make coverage` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 46.2 minutes on two cores (`taskset -c 0,1`), 5,171 s of CPU time (user and system) | | `.ci/run` under `/usr/bin/time` |
+| line and branch coverage of `rtl/` | 90% | 611 of 613 lines (99.7%), 840 of 840 branches, with 11 waived points | | `make coverage` |
+| cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
+| top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, undecided, not in `make ci` | | `make formal` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,394 checks, 1,139 cycles) | not run | `make gate` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | {PNR_SUMMARY} | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.1 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), 5,596 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
 costs its direction about one cipher latency of idle slots.
 
+## Release status
+
+Release 1.0 is not declared yet. A release needs `make ci` with every
+formal task, `make pnr` for its whole default list and `make synth` to pass
+on the same main, with every feature of the requirements and no known data
+corruption or hang. Every feature is built, `make ci` passes, and no known
+issue below is data corruption or a hang. What stands in the way:
+
+- The top-level order and no-plaintext proof does not finish, so `make ci`
+  runs `make formal` without it.
+- `make pnr` has not passed for its default list. `sj_scope`, `sj_xts_seq`
+  and `sj_tweak_gen` first need a register on their input-to-output paths,
+  and the large build's `sj_ctx` and `sj_regs` have not routed within the
+  machine's memory beside other runs.
+- `make synth` has to run again on the release RTL for both builds.
+
 ## Known issues
 
-- `make pnr` has not passed for its default unit list. On the present RTL
-  the two AES rounds and `sj_egress` (small) pass sign-off, and `sj_ctx`
-  meets setup after clock tree synthesis (+35.0 ps, TNS 0). The detailed
-  routes of `sj_ctx`, `sj_ingress` and `sj_regs` have not finished: the
-  router takes 7 to 14 GB for these units on a 23 GB machine, so they could
-  not run side by side, and `sj_regs` still had 12,491 violations open at
-  80% of its first pass. `doc/implementation.rst` gives the stages and the
-  paths fixed on the way.
+- `make pnr` has not passed for its default list of 21 entries. In this
+  round {PNR_PASSED} passed sign-off, and `sj_aes_enc_round` and
+  `sj_aes_dec_round` (round 1) and `sj_egress` (small) passed in the round
+  before on RTL that this round did not change in logic. The others failed,
+  did not finish or were not run, as `doc/implementation.rst` lists with
+  their best figures.
+- `sj_scope`, `sj_xts_seq` and `sj_tweak_gen` each have a combinational
+  path from an input port to an output port (`ctx_scope_ns` to
+  `scope_ctx_entry`, `km_seq_key` to `seq_km_rd`, `jump_twk_valid` to
+  `twk_reg_err_valid`), which the half-cycle port budgets leave no time
+  for. Their small-build layouts fail setup after the clock tree by 406, 696
+  and 395 ps and were stopped there. Inside `sj_top` these paths run from
+  flop to flop and meet timing in `make synth`, and `make elab` checks only
+  the ports of `sj_top`. Each needs a register on one side in the RTL.
+- The large build's `sj_ctx` met setup after global routing (it was
+  -7.7 ps on `ctx_eg_hdr` after the clock tree), but its detailed route was
+  ended by the kernel's out-of-memory killer at 60% of the router's first
+  pass (4,832 violations open, 13.2 GB) with other layouts and CI beside
+  it. This was its second attempt, after one at 45% utilization that still
+  had 1,656 violations open after the router's second pass. The large
+  build's `sj_regs` was stopped in placement to keep memory for the small
+  units, and its earlier attempt at 45% had 12,491 violations open at 80%
+  of the router's first pass.
+- The test plan's cover point for a full tweak queue is waived: a stalled
+  sequencer has at most 7 units reserved ahead of it against 8 entries, so
+  the queue's last entry is never used.
 - The top-level order and no-plaintext proof (tasks `order` and
   `order_cover` of `formal/top/top.sby`) does not finish, so `make ci` runs
   `make formal` without those two tasks, and `make formal` alone fails on
@@ -184,7 +222,11 @@ like the coverage run so that the compiler cache (`ccache`, when installed)
 serves every file the change does not touch. `make
 test` runs the same tests on builds without coverage, `make soak` runs the
 random soak test on more seeds for longer, and `make formal` runs the
-SymbiYosys proofs in `formal/`.
+SymbiYosys proofs in `formal/`. Outside CI, `make synth` synthesizes and
+times both builds, `make gate` runs the small build's synthesized netlist
+through a reset from unknown state and a short top-level test in Icarus,
+and `make pnr` lays out the units, all with the OpenROAD flow's ASAP7
+platform in `FLOW_HOME`.
 
 The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, and OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
