@@ -477,6 +477,28 @@ other layouts and with CI:
      - 0
      - 0
      - pass
+   * - ``sj_tweak_jump``
+     - small
+     - 11,513
+     - 1,497
+     - 493.7
+     - 19.4
+     - 680.3
+     - 31.1
+     - 0
+     - 0
+     - pass
+   * - ``sj_aes_enc_round`` (round 2)
+     - large
+     - 12,188
+     - 1,503
+     - 41.3
+     - 13.3
+     - 492.3
+     - 47.9
+     - 0
+     - 0
+     - pass
    * - ``sj_aes_enc_round`` (round 14)
      - large
      - 11,481
@@ -502,7 +524,10 @@ other layouts and with CI:
 
 The slacks are the worst of all paths at that corner, including the
 recovery and removal checks of the reset pins, measured on the final
-database with parasitics extracted by OpenRCX.
+database with parasitics extracted by OpenRCX. Every netlist in the table
+also passes the gate-level reset check below. For the runs started before
+``make pnr`` ran that check itself, it was run by hand on their final
+netlists.
 
 Five more runs did not pass. Their worst slow-corner setup slack at each
 stage, as the flow reports it:
@@ -579,9 +604,9 @@ open after the router's second pass, and the ``sj_regs`` route had 12,491
 open at 80% of its first pass.
 
 The runs of ``sj_ctx``, ``sj_keymgr``, ``sj_ingress`` and ``sj_egress``
-(small), ``sj_egress`` and ``sj_ingress`` (large), ``sj_cts``,
-``sj_tweak_jump``, and rounds 1 and 2 of both lanes had not passed or had
-not been started by the end of this round, so they have no sign-off
+(small), ``sj_egress`` and ``sj_ingress`` (large), ``sj_cts``, round 1 of
+both lanes and round 2 of the decrypt lane had not finished or had not been
+started by the end of this round, so they have no sign-off
 figures yet.
 
 Three units passed sign-off in the round before, on RTL that this round
@@ -718,7 +743,7 @@ netlist too::
    python3 syn/tb/sj_gate_reset.py NETLIST sj_regs /tmp/gate_regs
 
 Only the layout of encrypt round 14 had written its final netlist when
-this check was written, so it was also run by hand on the flow's synthesis
+this check was first run, so it was also run by hand on the flow's synthesis
 netlists (``1_2_yosys.v``) of the runs in progress and on every unit module
 of the small build's netlist from ``make synth``. ``sj_cts`` is not a module of that netlist and was not
 checked on its own.
@@ -732,6 +757,15 @@ checked on its own.
    * - final layout, large, round 14
      - ``sj_aes_enc_round``
      - pass, 385 output bits flushed
+   * - final layout, large, rounds 2 and 14
+     - ``sj_aes_enc_round``, ``sj_aes_dec_round``
+     - pass, outputs flushed
+   * - final layout, small
+     - ``sj_regs``
+     - pass, 7 control outputs
+   * - final layout, small
+     - ``sj_tweak_jump``
+     - pass, 2 control outputs
    * - flow synthesis, small
      - ``sj_regs``
      - pass, 7 control outputs

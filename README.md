@@ -104,7 +104,7 @@ with any data, or by a reset.
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, undecided, not in `make ci` | | `make formal` |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,394 checks, 1,139 cycles) | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 3 of 21 entries passed this round (`sj_regs` small, rounds 14 of both lanes), 3 more in the round before on RTL unchanged in logic (rounds 1, `sj_egress` small), 5 failed or stopped, the rest not finished or not run | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 5 of 21 entries passed this round (`sj_regs` and `sj_tweak_jump` small, round 2 of the encrypt lane, round 14 of both lanes), 3 more in the round before on RTL unchanged in logic (rounds 1, `sj_egress` small), 5 failed or stopped, the rest not finished or not run | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.1 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), 5,596 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -130,8 +130,8 @@ issue below is data corruption or a hang. What stands in the way:
 ## Known issues
 
 - `make pnr` has not passed for its default list of 21 entries. In this
-  round three entries passed sign-off (`sj_regs` small and round 14 of both
-  lanes), and `sj_aes_enc_round` and
+  round five entries passed sign-off (`sj_regs` and `sj_tweak_jump` small,
+  round 2 of the encrypt lane and round 14 of both lanes), and `sj_aes_enc_round` and
   `sj_aes_dec_round` (round 1) and `sj_egress` (small) passed in the round
   before on RTL that this round did not change in logic. The others failed,
   did not finish or were not run, as `doc/implementation.rst` lists with
