@@ -603,11 +603,13 @@ before, at 45% utilization, the ``sj_ctx`` route still had 1,656 violations
 open after the router's second pass, and the ``sj_regs`` route had 12,491
 open at 80% of its first pass.
 
-The runs of ``sj_ctx``, ``sj_keymgr``, ``sj_ingress`` and ``sj_egress``
-(small), ``sj_egress`` and ``sj_ingress`` (large), ``sj_cts``, round 1 of
-both lanes and round 2 of the decrypt lane had not finished or had not been
-started by the end of this round, so they have no sign-off
-figures yet.
+Six more runs were still in global or detailed routing when this round
+ended, so they have no sign-off figures. All of them met setup after the
+clock tree: ``sj_ctx`` (small) at +92.0 ps, ``sj_egress`` (large) at
++287.9 ps, ``sj_ingress`` (large) at +80.9 ps and round 2 of the decrypt
+lane at +45.3 ps, while ``sj_keymgr`` (small) had just finished its clock
+tree and ``sj_egress`` (small) was in detailed routing. ``sj_ingress`` and
+``sj_cts`` (small) and round 1 of both lanes were not started in this round.
 
 Three units passed sign-off in the round before, on RTL that this round
 changed only by the S-boxes' shared inverter, which a SAT miter in Yosys
