@@ -183,8 +183,8 @@ issue below is data corruption or a hang. What stands in the way:
   a chunk's last beat its last 16 bytes, is checked.
 - The key-clearing scan runs in `make test` on the small build only
   (`top-small_public-key_clear`). On the large build it passed when run by
-  hand (`make build/top_large_public/Vtb`, then `+test=key_clear`) on the
-  RTL before the lanes and the alpha jump moved into `sj_top`, but
+  hand on the present RTL (`make build/top_large_public/Vtb`, then
+  `+test=key_clear`, 5,989 checks), but
   that model takes about 18 CPU minutes to build, so CI leaves it out.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 436 cycles behind
