@@ -74,6 +74,10 @@ def main():
         first, _, last = lines.partition("-")
         waivers[(file, int(first), int(last or first), kind)] = False
 
+    def waiver_for(file, line, kind):
+        return next((key for key in waivers if key[0] == file and key[3] == kind
+                     and key[1] <= line <= key[2]), None)
+
     # Per file and per unit
     table = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
     covers = {}
@@ -83,10 +87,9 @@ def main():
             covers[(file, line, comment)] = count
         if kind not in ("line", "branch") or not file.startswith("rtl/") or file.startswith("rtl/chk/"):
             continue
-        waiver = [key for key in waivers if key[0] == file and key[3] == kind
-                  and key[1] <= line <= key[2]]
+        waiver = waiver_for(file, line, kind)
         if waiver and not count:
-            waivers[waiver[0]] = True
+            waivers[waiver] = True
             table[file][4] += 1
             continue
         offset = 0 if kind == "line" else 2
@@ -120,10 +123,9 @@ def main():
     for (file, line, name), count in sorted(covers.items()):
         if count:
             continue
-        waiver = [key for key in waivers if key[0] == file and key[3] == "cover"
-                  and key[1] <= line <= key[2]]
+        waiver = waiver_for(file, line, "cover")
         if waiver:
-            waivers[waiver[0]] = True
+            waivers[waiver] = True
             waived_covers.append(f"{file}:{line} {name}")
         else:
             missed.append(f"{file}:{line} {name}")
