@@ -19,15 +19,16 @@ for sby_file in formal/*/*.sby; do
   name=$(basename "$sby_file" .sby)
   log="$build/$name.log"
 
+  defaults=$(default_tasks "$sby_file")
   tasks=()
-  for task in $(default_tasks "$sby_file"); do
+  for task in $defaults; do
     if [[ "$skip" == *" $name:$task "* ]]; then
       echo "SKIP $name $task"
     else
       tasks+=("$task")
     fi
   done
-  if [ "$(default_tasks "$sby_file")" != "" ] && [ ${#tasks[@]} -eq 0 ]; then
+  if [ -n "$defaults" ] && [ ${#tasks[@]} -eq 0 ]; then
     continue
   fi
 
