@@ -7,6 +7,7 @@ work=$(realpath -m "$1")
 shift
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 case "$work/" in
+  "$root"/build/*) ;;
   "$root"/*)
     echo "pnr: the work folder must be outside the repository" >&2
     exit 1
@@ -27,6 +28,29 @@ for spec in "$@"; do
   echo "pnr $spec in $run"
   flow=(make -C "$run" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     SJ_UNIT="$unit" SJ_BUILD="$build" SJ_VARIANT="$variant" NUM_CORES="${NUM_CORES:-3}")
+  # A path from an input port to an output port through no flop gets no time
+  # from the half-cycle port budgets, so we look for one on the RTL first
+  params=$("${flow[@]}" -s print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')
+  overrides=$(echo $params | xargs -n 2 printf -- '-G%s=%s ')
+  if ! (cd "$root" && yosys -q -l "$run/paths.log" -p "read_slang -f rtl/sj_files.f --top $unit \
+      $overrides; hierarchy -check -top $unit; proc; flatten; opt_clean; memory_unpack; \
+      write_json $run/paths.json") > /dev/null; then
+    echo "pnr $spec: the port path check could not read the RTL, see $run/paths.log"
+    status=1
+    continue
+  fi
+  exclude=(clk)
+  grep -q '"rst_n"' "$run/paths.json" && exclude+=(rst_n)
+  if ! python3 "$root/syn/port_paths.py" "$run/paths.json" --top "$unit" --exclude "${exclude[@]}" \
+      > "$run/paths.txt"; then
+    grep -v '^error' "$run/paths.txt" | tail -n 1
+    grep '^error' "$run/paths.txt" | sed 's/ through .*//'
+    echo "pnr $spec: FAIL, combinational paths from input to output ports"
+    status=1
+    continue
+  fi
+  [[ -n ${PNR_PATHS_ONLY:-} ]] && { echo "pnr $spec: no port to port path"; continue; }
+
   if ! "${flow[@]}" finish > "$run/flow.log" 2>&1; then
     echo "pnr $spec: flow failed, see $run/flow.log"
     status=1
