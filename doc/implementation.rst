@@ -423,6 +423,18 @@ included), on an unrouted net, on a router DRC violation, or when the
 router's DRC report is missing. The gate-level reset check below runs on
 every final netlist. Cell counts leave out fill, tap and decap cells.
 
+Before the flow, each entry is read from the RTL with its parameters and
+``syn/port_paths.py`` looks for a path from an input port to an output port
+that passes no flop. The half-cycle port budgets leave such a path no time
+at all, so the entry fails there without a layout. ``make unit-paths``
+runs this check alone for ``PNR_UNITS`` in a few seconds. On the RTL at the
+start of this round it passed for 15 of the 21 default entries and failed
+for ``sj_scope``, both sequencer directions, ``sj_cts``, ``sj_tweak_gen``
+and ``sj_keymgr`` (namespace and slot readback multiplexers, handshakes
+whose ready follows the neighbour's valid, the stealing unit's bypass to
+the egress, the tweak generator's forwarding of the alpha jump, and the
+sequencer's multiplexers in front of the AES lane).
+
 The default list holds every unit of the small build, rounds 1, 2 and 14 of
 both AES lanes, and the large build's ingress, egress, context unit and
 register file, whose sizes differ from the small build's. A run may take at
