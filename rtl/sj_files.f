@@ -35,6 +35,7 @@ rtl/tweak/sj_tweak_gen.sv
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
 rtl/cts/sj_cts.sv
+rtl/egress/sj_egress_merge.sv
 rtl/egress/sj_egress_buf.sv
 rtl/egress/sj_egress_pack.sv
 rtl/egress/sj_egress.sv

@@ -178,8 +178,8 @@ module sj_top
   logic           [          1:0][     BlockW-1:0] cts_seq_recomb_block;
   logic           [          1:0]                  cts_seq_recomb_fail;
   logic           [          1:0]                  cts_seq_credit;
-  logic           [          1:0][      Lanes-1:0] cts_eg_valid;
-  out_piece_t     [          1:0][      Lanes-1:0] cts_eg_piece;
+  logic           [          1:0]                  cts_eg_valid;
+  out_piece_t     [          1:0]                  cts_eg_piece;
   logic           [          1:0][    CreditW-1:0] eg_seq_credit;
   logic                                            twk_reg_err_valid;
   err_rpt_t                                        twk_reg_err;
@@ -403,9 +403,11 @@ module sj_top
     ) u_egress (
         .clk              (clk),
         .rst_n            (rst_n),
-        .seq_eg_valid     (cts_eg_valid[dir]),
-        .seq_eg_piece     (cts_eg_piece[dir]),
+        .seq_eg_valid     (seq_cts_valid[dir]),
+        .seq_eg_piece     (seq_cts_piece[dir]),
         .eg_seq_credit    (eg_seq_credit[dir]),
+        .cts_eg_valid     (cts_eg_valid[dir]),
+        .cts_eg_piece     (cts_eg_piece[dir]),
         .ctx_eg_hdr_valid (ctx_eg_hdr_valid[dir]),
         .eg_ctx_hdr_ready (eg_ctx_hdr_ready[dir]),
         .ctx_eg_hdr       (ctx_eg_hdr[dir]),

@@ -17,7 +17,7 @@ module sj_egress_fv
     input logic             clk,
     input logic             rst_n,
     input logic             seq_eg_valid,
-    input out_piece_t       seq_eg_piece,
+    input seq_piece_t       seq_eg_piece,
     input logic             ctx_eg_hdr_valid,
     input eg_hdr_t          ctx_eg_hdr,
     input logic             m_tready,
@@ -58,6 +58,8 @@ module sj_egress_fv
       .seq_eg_valid     (seq_eg_valid),
       .seq_eg_piece     (seq_eg_piece),
       .eg_seq_credit    (eg_seq_credit),
+      .cts_eg_valid     (1'b0),
+      .cts_eg_piece     ('0),
       .ctx_eg_hdr_valid (ctx_eg_hdr_valid),
       .eg_ctx_hdr_ready (eg_ctx_hdr_ready),
       .ctx_eg_hdr       (ctx_eg_hdr),
@@ -132,6 +134,7 @@ module sj_egress_fv
       assume (!piece_in || hdr_count_q != '0);
       assume (!piece_in || (seq_eg_piece.bytes != '0 && seq_eg_piece.bytes <= PieceBytesW'(BlockBytes)));
       assume (!piece_in || seq_eg_piece.ctx == hdr_head.ctx);
+      assume (!piece_in || !(seq_eg_piece.hold || seq_eg_piece.tail || seq_eg_piece.recomb));
       assume (!piece_in || !seq_eg_piece.chunk_last || in_sum == TotalW'(hdr_head.bytes));
       assume (!piece_in || seq_eg_piece.chunk_last || in_sum < TotalW'(hdr_head.bytes));
       assume (32'(owed_q) + 32'(piece_in) <= EgressDepth);

@@ -17,6 +17,7 @@ module sj_credit_chk
     input logic [1:0]                   cts_offer,
     input logic [1:0]                   cts_front,
     input logic [1:0]                   cts_front_send,
+    input logic [1:0]                   cts_credit,
     input logic [1:0][            31:0] eg_ram_count,
     input logic [1:0][            31:0] eg_read_count,
     input logic [1:0][            31:0] eg_win_count,
@@ -40,6 +41,7 @@ module sj_credit_chk
     assign empty = !seq_s1_valid[dir] && !seq_s2_valid[dir] && !seq_wait[dir]
         && (in_lanes_q == '0) && (seq_out_valid[dir] == '0)
         && !cts_read[dir] && !cts_offer[dir] && !cts_front[dir] && !cts_front_send[dir]
+        && !cts_credit[dir]
         && (eg_ram_count[dir] == 0) && (eg_read_count[dir] == 0) && (eg_win_count[dir] == 0)
         && (eg_credit[dir] == 0);
 
@@ -67,6 +69,7 @@ bind sj_top sj_credit_chk #(
     .cts_offer({g_dir[1].u_cts.offer_valid_q, g_dir[0].u_cts.offer_valid_q}),
     .cts_front({g_dir[1].u_cts.front_valid_q, g_dir[0].u_cts.front_valid_q}),
     .cts_front_send({g_dir[1].u_cts.front_send_q, g_dir[0].u_cts.front_send_q}),
+    .cts_credit({g_dir[1].u_cts.credit_q, g_dir[0].u_cts.credit_q}),
     .eg_ram_count({
       32'(g_dir[1].u_egress.u_buf.ram_count_q), 32'(g_dir[0].u_egress.u_buf.ram_count_q)
     }),

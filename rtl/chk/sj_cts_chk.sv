@@ -14,8 +14,9 @@ module sj_cts_chk
     input logic                    seq_cts_recomb_ready,
     input logic       [BlockW-1:0] cts_seq_recomb_block,
     input logic                    cts_seq_recomb_fail,
-    input logic       [ Lanes-1:0] cts_eg_valid,
-    input out_piece_t [ Lanes-1:0] cts_eg_piece,
+    input logic                    cts_seq_credit,
+    input logic                    cts_eg_valid,
+    input out_piece_t              cts_eg_piece,
     input logic                    hold_fire,
     input logic       [  CtxW-1:0] hold_ctx,
     input logic                    tail_fire,
@@ -59,23 +60,40 @@ module sj_cts_chk
   hold_once :
   assert property (@(posedge clk) disable iff (!rst_n) hold_fire |-> !held_q[hold_ctx[IndexW-1:0]]);
 
+  // Held block credits. The credit is one bit wide and comes back the cycle
+  // after the block is parked, so a group may park only one block. The
+  // sequencer then sees one credit fewer for a cycle, which only delays its
+  // own sends and never lets it overrun egress.
+  logic [Lanes-1:0] hold_lanes;
+  logic hold_q;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_hold_lane
+    assign hold_lanes[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].hold;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_fire;
+    end
+  end
+
+  one_hold_per_group :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_lanes));
+
+  credit_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cts_seq_credit == hold_q);
+
   // C_m leaves on its own cycle in the small build
   if (Lanes == 1) begin : g_small
     front_cycle_free :
     assert property (@(posedge clk) disable iff (!rst_n) front_send_q |-> !seq_cts_valid[0]);
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    failed_egress_is_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cts_eg_valid[lane] && cts_eg_piece[lane].fail |-> cts_eg_piece[lane].data == '0);
-
-    if (lane > 0) begin : g_fill
-      egress_fills_from_zero :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        cts_eg_valid[lane] |-> cts_eg_valid[lane-1]);
-    end
-  end
+  failed_front_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cts_eg_valid && cts_eg_piece.fail |-> cts_eg_piece.data == '0);
 
 endmodule
 

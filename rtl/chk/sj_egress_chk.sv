@@ -9,7 +9,11 @@ module sj_egress_chk
     input logic                         clk,
     input logic                         rst_n,
     input logic       [      Lanes-1:0] seq_eg_valid,
-    input out_piece_t [      Lanes-1:0] seq_eg_piece,
+    input seq_piece_t [      Lanes-1:0] seq_eg_piece,
+    input logic                         cts_eg_valid,
+    input out_piece_t                   cts_eg_piece,
+    input logic       [      Lanes-1:0] merge_valid,
+    input out_piece_t [      Lanes-1:0] merge_piece,
     input logic       [    CreditW-1:0] eg_seq_credit,
     input logic                         ctx_eg_hdr_valid,
     input logic                         eg_ctx_hdr_ready,
@@ -122,6 +126,22 @@ module sj_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     io_end_q |-> eg_ctx_free_ctx == io_end_ctx_q);
 
+  // C_m needs a free slot: the last lane beside C_{m-1} in the large build,
+  // and a cycle without sequencer pieces in the small build
+  if (Lanes > 1) begin : g_front_lane
+    front_lane_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_eg_valid[0] && seq_eg_piece[0].recomb |-> !seq_eg_valid[Lanes-1] && cts_eg_valid);
+
+    failed_front_is_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_eg_valid[0] && seq_eg_piece[0].recomb && merge_piece[Lanes-1].fail
+          |-> merge_piece[Lanes-1].data == '0);
+  end else begin : g_front_cycle
+    front_cycle_free :
+    assert property (@(posedge clk) disable iff (!rst_n) cts_eg_valid |-> !seq_eg_valid[0]);
+  end
+
   // Credits: a piece is credited after it arrives, and the sequencer never
   // has more than EgressDepth pieces outstanding
   logic [CreditCountW-1:0] received;
@@ -130,7 +150,7 @@ module sj_egress_chk
   always_comb begin
     received = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      received = received + CreditCountW'(seq_eg_valid[lane]);
+      received = received + CreditCountW'(merge_valid[lane]);
     end
   end
 
@@ -171,10 +191,10 @@ module sj_egress_chk
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_hdr[lane] = hdr_mem_q[HdrPtrW'(hdr_rd_q+HdrPtrW'(hdr_pops))];
       lane_hdr_present[lane] = hdr_count_q > hdr_pops;
-      lane_sum[lane] = chunk_sum + SumW'(seq_eg_piece[lane].bytes);
-      if (seq_eg_valid[lane]) begin
+      lane_sum[lane] = chunk_sum + SumW'(merge_piece[lane].bytes);
+      if (merge_valid[lane]) begin
         chunk_sum = lane_sum[lane];
-        if (seq_eg_piece[lane].chunk_last) begin
+        if (merge_piece[lane].chunk_last) begin
           chunk_sum = '0;
           hdr_pops  = hdr_pops + 1'b1;
         end
@@ -211,24 +231,24 @@ module sj_egress_chk
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     piece_bytes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] |-> seq_eg_piece[lane].bytes inside {[1 : BlockW / 8]});
+      merge_valid[lane] |-> merge_piece[lane].bytes inside {[1 : BlockW / 8]});
 
     piece_after_its_header :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] |-> lane_hdr_present[lane]);
+      merge_valid[lane] |-> lane_hdr_present[lane]);
 
     piece_ctx_matches_header :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] |-> seq_eg_piece[lane].ctx == lane_hdr[lane].ctx);
+      merge_valid[lane] |-> merge_piece[lane].ctx == lane_hdr[lane].ctx);
 
     chunk_bytes_within_header :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] && !seq_eg_piece[lane].chunk_last |->
+      merge_valid[lane] && !merge_piece[lane].chunk_last |->
         lane_sum[lane] < SumW'(lane_hdr[lane].bytes));
 
     chunk_bytes_match_header :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_eg_valid[lane] && seq_eg_piece[lane].chunk_last |->
+      merge_valid[lane] && merge_piece[lane].chunk_last |->
         lane_sum[lane] == SumW'(lane_hdr[lane].bytes));
   end
 

@@ -10,8 +10,8 @@ module sj_egress_order_chk
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic       [      Lanes-1:0] seq_eg_valid,
-    input out_piece_t [      Lanes-1:0] seq_eg_piece,
+    input logic       [      Lanes-1:0] merge_valid,
+    input out_piece_t [      Lanes-1:0] merge_piece,
     input logic       [    CreditW-1:0] eg_seq_credit,
     input logic                         ctx_eg_hdr_valid,
     input logic                         eg_ctx_hdr_ready,
@@ -49,8 +49,8 @@ module sj_egress_order_chk
     in_bytes  = '0;
     in_pieces = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (seq_eg_valid[lane]) begin
-        in_bytes  = in_bytes + TotalW'(seq_eg_piece[lane].bytes);
+      if (merge_valid[lane]) begin
+        in_bytes  = in_bytes + TotalW'(merge_piece[lane].bytes);
         in_pieces = in_pieces + 1'b1;
       end
     end
@@ -60,12 +60,12 @@ module sj_egress_order_chk
     logic [ByteW-1:0] slot;
     slot = byte_wr_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (seq_eg_valid[lane]) begin
+      if (merge_valid[lane]) begin
         for (int i = 0; i < BlockBytes; i++) begin
-          if (PieceBytesW'(i) < seq_eg_piece[lane].bytes) begin
+          if (PieceBytesW'(i) < merge_piece[lane].bytes) begin
             byte_q[slot] <= {
-              seq_eg_piece[lane].fail,
-              seq_eg_piece[lane].fail ? 8'h00 : seq_eg_piece[lane].data[8*i+:8]
+              merge_piece[lane].fail,
+              merge_piece[lane].fail ? 8'h00 : merge_piece[lane].data[8*i+:8]
             };
             slot = slot + 1'b1;
           end

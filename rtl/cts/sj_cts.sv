@@ -1,10 +1,9 @@
-// Ciphertext stealing of one direction, between the sequencer and egress.
-// Normal pieces pass straight through. A held block is parked in the steal
-// record of its context and its credit goes back at once. A tail reads the
-// held block, and we offer the recombined block (tail bytes, then the held
-// block's last 16 - b bytes) to the sequencer while keeping C_m, the held
-// block's first b bytes. When the recombined block comes back from the lane
-// we send it as C_{m-1} followed by C_m.
+// Ciphertext stealing of one direction, beside the sequencer. A held block is
+// parked in the steal record of its context, and its tail reads it back so
+// that we can offer the recombined block (tail bytes, then the held block's
+// last 16 - b bytes) to the sequencer. We keep C_m, the held block's first b
+// bytes, and hand it to egress, which places it right after the recombined
+// block. Ordinary pieces go from the sequencer straight to egress.
 module sj_cts
   import sj_pkg::*;
 #(
@@ -26,14 +25,13 @@ module sj_cts
     output logic              cts_seq_recomb_fail,
     output logic              cts_seq_credit,
 
-    // Pieces to egress
-    output logic       [Lanes-1:0] cts_eg_valid,
-    output out_piece_t [Lanes-1:0] cts_eg_piece
+    // C_m to egress
+    output logic       cts_eg_valid,
+    output out_piece_t cts_eg_piece
 );
 
   localparam int RecW = $bits(steal_rec_t);
   localparam int Bytes = BlockW / 8;
-  localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(Bytes);
 
   // Held block and tail of this cycle. A group holds at most one of each,
   // and a tail beside a held block is always on the lane after it.
@@ -79,7 +77,19 @@ module sj_cts
     recomb_fail = seq_cts_piece[0].fail;
   end
 
-  assign cts_seq_credit = hold_fire;
+  // Held block credit. We return it a cycle late from a flop, which keeps the
+  // sequencer's pieces off any port-to-port path through this unit.
+  logic credit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= hold_fire;
+    end
+  end
+
+  assign cts_seq_credit = credit_q;
 
   // Contexts with a parked block. A tail that finds none fails its pair, which
   // is what a reset leaves behind.
@@ -205,7 +215,9 @@ module sj_cts
   assign cts_seq_recomb_fail  = offer_fail_q;
 
   // C_m waits for its recombined block. In the small build it leaves in the
-  // cycle after C_{m-1}, which the sequencer keeps free.
+  // cycle after C_{m-1}, which the sequencer keeps free. In the large build
+  // egress takes it beside C_{m-1} and adds the recombined block's fail flag,
+  // so here the flag is only set once C_{m-1} has gone.
   logic front_valid_q;
   logic [BlockW-1:0] front_data_q;
   logic [PieceBytesW-1:0] front_bytes_q;
@@ -213,12 +225,12 @@ module sj_cts
   logic [CtxW-1:0] front_ctx_q;
   logic front_send_q;
   logic front_fail_q;
-  out_piece_t front_piece;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_valid_q <= 1'b0;
       front_send_q  <= 1'b0;
+      front_fail_q  <= 1'b0;
     end else begin
       if (read_q) begin
         front_valid_q <= 1'b1;
@@ -226,6 +238,11 @@ module sj_cts
         front_valid_q <= 1'b0;
       end
       front_send_q <= (Lanes == 1) && recomb_fire && front_valid_q;
+      if (read_q) begin
+        front_fail_q <= 1'b0;
+      end else if (recomb_fire) begin
+        front_fail_q <= recomb_fail;
+      end
     end
   end
 
@@ -236,47 +253,14 @@ module sj_cts
       front_chunk_last_q <= read_chunk_last_q;
       front_ctx_q        <= read_ctx_q;
     end
-    if (recomb_fire) begin
-      front_fail_q <= recomb_fail;
-    end
-  end
-
-  always_comb begin
-    front_piece.data = front_data_q;
-    front_piece.bytes = front_bytes_q;
-    front_piece.ctx = front_ctx_q;
-    front_piece.fail = front_fail_q;
-    front_piece.chunk_last = front_chunk_last_q;
-    if ((Lanes > 1) && recomb_fire) begin
-      front_piece.fail = recomb_fail;
-    end
-    if (front_piece.fail) begin
-      front_piece.data = '0;
-    end
   end
 
   // Egress
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      cts_eg_valid[lane] = seq_cts_valid[lane] && !seq_cts_piece[lane].hold
-          && !seq_cts_piece[lane].tail;
-      cts_eg_piece[lane].data = seq_cts_piece[lane].data;
-      cts_eg_piece[lane].bytes = seq_cts_piece[lane].bytes;
-      cts_eg_piece[lane].ctx = seq_cts_piece[lane].ctx;
-      cts_eg_piece[lane].fail = seq_cts_piece[lane].fail;
-      cts_eg_piece[lane].chunk_last = seq_cts_piece[lane].chunk_last && !seq_cts_piece[lane].recomb;
-    end
-    if (recomb_fire) begin
-      cts_eg_piece[0].bytes = FullBytes;
-      if (Lanes > 1) begin
-        cts_eg_valid[Lanes-1] = front_valid_q;
-        cts_eg_piece[Lanes-1] = front_piece;
-      end
-    end
-    if (front_send_q) begin
-      cts_eg_valid[0] = 1'b1;
-      cts_eg_piece[0] = front_piece;
-    end
-  end
+  assign cts_eg_valid = (Lanes == 1) ? front_send_q : front_valid_q;
+  assign cts_eg_piece.data = front_fail_q ? '0 : front_data_q;
+  assign cts_eg_piece.bytes = front_bytes_q;
+  assign cts_eg_piece.ctx = front_ctx_q;
+  assign cts_eg_piece.fail = front_fail_q;
+  assign cts_eg_piece.chunk_last = front_chunk_last_q;
 
 endmodule

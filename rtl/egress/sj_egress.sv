@@ -1,5 +1,5 @@
-// Egress of one direction. Finished pieces are packed from lane 0 and queued
-// in the egress buffer, and the packer joins them into beats of the egress
+// Egress of one direction. The sequencer's finished pieces and the stealing
+// unit's C_m are merged, packed from lane 0 and queued in the egress buffer, and the packer joins them into beats of the egress
 // chunk at the head of the header queue. Each beat leaves through a skid
 // buffer with the header's sideband, and every piece the packer takes returns
 // one credit to the sequencer.
@@ -15,8 +15,12 @@ module sj_egress
 
     // Finished pieces and returned credits
     input  logic       [  Lanes-1:0] seq_eg_valid,
-    input  out_piece_t [  Lanes-1:0] seq_eg_piece,
+    input  seq_piece_t [  Lanes-1:0] seq_eg_piece,
     output logic       [CreditW-1:0] eg_seq_credit,
+
+    // C_m from the stealing unit
+    input logic       cts_eg_valid,
+    input out_piece_t cts_eg_piece,
 
     // Egress chunk headers from the planner
     input  logic    ctx_eg_hdr_valid,
@@ -59,6 +63,8 @@ module sj_egress
   localparam int HdrCountW = $clog2(EgressHeaderDepth + 1);
 
   logic                                           run_q;
+  logic          [    Lanes-1:0]                  merge_valid;
+  out_piece_t    [    Lanes-1:0]                  merge_piece;
   logic                                           hdr_in_ready;
   logic                                           hdr_valid;
   logic                                           hdr_pop;
@@ -109,24 +115,36 @@ module sj_egress
 
   assign eg_ctx_hdr_ready = run_q && hdr_in_ready;
 
+  // Sequencer pieces and C_m
+  sj_egress_merge #(
+      .Lanes(Lanes)
+  ) u_merge (
+      .seq_eg_valid(seq_eg_valid),
+      .seq_eg_piece(seq_eg_piece),
+      .cts_eg_valid(cts_eg_valid),
+      .cts_eg_piece(cts_eg_piece),
+      .merge_valid (merge_valid),
+      .merge_piece (merge_piece)
+  );
+
   // Pack arriving pieces from index 0. Piece contexts are only compared with
   // the header, by the bound checker.
   always_comb begin
     in_count  = '0;
     in_pieces = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      unused_piece_ctx[lane] = seq_eg_piece[lane].ctx;
+      unused_piece_ctx[lane] = merge_piece[lane].ctx;
       for (int slot = 0; slot < Lanes; slot++) begin
-        if (seq_eg_valid[lane] && (in_count == CreditW'(slot))) begin
+        if (merge_valid[lane] && (in_count == CreditW'(slot))) begin
           in_pieces[slot] = '{
-              data: seq_eg_piece[lane].data,
-              bytes: seq_eg_piece[lane].bytes,
-              fail: seq_eg_piece[lane].fail,
-              chunk_last: seq_eg_piece[lane].chunk_last
+              data: merge_piece[lane].data,
+              bytes: merge_piece[lane].bytes,
+              fail: merge_piece[lane].fail,
+              chunk_last: merge_piece[lane].chunk_last
           };
         end
       end
-      in_count = in_count + CreditW'(seq_eg_valid[lane]);
+      in_count = in_count + CreditW'(merge_valid[lane]);
     end
   end
 

@@ -18,7 +18,9 @@ module sj_egress_gate_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [Lanes-1:0] seq_eg_valid = '0;
-  logic [Lanes*$bits(out_piece_t)-1:0] seq_eg_piece = 'x;
+  logic [Lanes*$bits(seq_piece_t)-1:0] seq_eg_piece = 'x;
+  logic cts_eg_valid = 1'b0;
+  logic [$bits(out_piece_t)-1:0] cts_eg_piece = 'x;
   logic [CreditW-1:0] eg_seq_credit;
   logic ctx_eg_hdr_valid = 1'b0;
   logic eg_ctx_hdr_ready;
@@ -40,6 +42,8 @@ module sj_egress_gate_tb;
       .seq_eg_valid     (seq_eg_valid),
       .seq_eg_piece     (seq_eg_piece),
       .eg_seq_credit    (eg_seq_credit),
+      .cts_eg_valid     (cts_eg_valid),
+      .cts_eg_piece     (cts_eg_piece),
       .ctx_eg_hdr_valid (ctx_eg_hdr_valid),
       .eg_ctx_hdr_ready (eg_ctx_hdr_ready),
       .ctx_eg_hdr       (ctx_eg_hdr),
@@ -65,7 +69,7 @@ module sj_egress_gate_tb;
   int beats = 0;
   int frees = 0;
   int credits = 0;
-  out_piece_t piece;
+  seq_piece_t piece;
   eg_hdr_t header;
 
   task automatic fail(string message);
@@ -97,9 +101,12 @@ module sj_egress_gate_tb;
     piece.ctx = Ctx;
     piece.fail = 1'b0;
     piece.chunk_last = 1'b1;
+    piece.hold = 1'b0;
+    piece.tail = 1'b0;
+    piece.recomb = 1'b0;
     seq_eg_valid = Lanes'(1);
     seq_eg_piece = '0;
-    seq_eg_piece[$bits(out_piece_t)-1:0] = piece;
+    seq_eg_piece[$bits(seq_piece_t)-1:0] = piece;
     @(negedge clk);
     seq_eg_valid = '0;
     seq_eg_piece = 'x;

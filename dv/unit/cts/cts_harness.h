@@ -170,6 +170,7 @@ class Harness {
     }
     pair_ = Pair{};
     front_due_ = false;
+    credit_due_ = false;
     clear_inputs();
     top_.rst_n = 0;
     for (int i = 0; i < cycles; i++) {
@@ -312,9 +313,11 @@ class Harness {
     std::vector<Piece> pieces = choose();
     drive(pieces);
 
-    // Expected egress and credit of this cycle, from the model
+    // Expected egress and credit of this cycle, from the model. A held
+    // block's credit comes back in the cycle after it is parked.
     std::vector<Out> expect;
-    bool expect_credit = false;
+    bool expect_credit = credit_due_;
+    bool parked = false;
     bool recomb_fail = false;
     bool recomb_sent = false;
     if (front_due_) {
@@ -325,7 +328,7 @@ class Harness {
         expect.push_back({piece.data, piece.bytes, piece.ctx, piece.fail, piece.chunk_last});
         stat_normal_++;
       } else if (piece.kind == Kind::kHold) {
-        expect_credit = true;
+        parked = true;
       } else if (piece.kind == Kind::kRecomb) {
         expect.push_back({piece.data, 16, piece.ctx, piece.fail, false});
         recomb_fail = piece.fail;
@@ -392,6 +395,7 @@ class Harness {
     if (!sj_unit::clock_high(top_)) return fail("assertion failed");
 
     // Model update after the edge
+    credit_due_ = parked;
     if (taken) {
       pair_.taken = true;
       pair_.taken_cycle = cycle_;
@@ -462,6 +466,7 @@ class Harness {
   Pair pair_;
   bool front_due_ = false;
   bool front_fail_ = false;
+  bool credit_due_ = false;
   int last_hold_ctx_ = -1;
   long last_hold_cycle_ = -10;
   long cycle_ = 0;

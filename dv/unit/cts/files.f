@@ -2,6 +2,7 @@ rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/cts/sj_cts.sv
+rtl/egress/sj_egress_merge.sv
 rtl/chk/sj_cts_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_rec_wbuf_flow_chk.sv

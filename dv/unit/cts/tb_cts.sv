@@ -1,5 +1,5 @@
-// Stealing unit with every struct field brought out flat, two lanes wide
-// whatever the build
+// Stealing unit and the egress merge that completes its output, with every
+// struct field brought out flat, two lanes wide whatever the build
 module tb_cts
   import sj_pkg::*;
 #(
@@ -35,6 +35,8 @@ module tb_cts
 
   logic       [Lanes-1:0] seq_valid;
   seq_piece_t [Lanes-1:0] seq_piece;
+  logic                   front_valid;
+  out_piece_t             front_piece;
   logic       [Lanes-1:0] out_valid;
   out_piece_t [Lanes-1:0] out_piece;
 
@@ -78,8 +80,19 @@ module tb_cts
       .cts_seq_recomb_block(recomb_block),
       .cts_seq_recomb_fail (recomb_fail),
       .cts_seq_credit      (credit),
-      .cts_eg_valid        (out_valid),
-      .cts_eg_piece        (out_piece)
+      .cts_eg_valid        (front_valid),
+      .cts_eg_piece        (front_piece)
+  );
+
+  sj_egress_merge #(
+      .Lanes(Lanes)
+  ) u_merge (
+      .seq_eg_valid(seq_valid),
+      .seq_eg_piece(seq_piece),
+      .cts_eg_valid(front_valid),
+      .cts_eg_piece(front_piece),
+      .merge_valid (out_valid),
+      .merge_piece (out_piece)
   );
 
 endmodule

@@ -26,13 +26,24 @@ constexpr uint64_t kLatencyBudget = 3;
 constexpr uint64_t kWatchdog = 5000;
 constexpr uint64_t kNone = UINT64_MAX;
 
-// out_piece_t, least significant field first
-constexpr int kPieceBits = 143;
-constexpr int kPieceLastBit = 0;
-constexpr int kPieceFailBit = 1;
-constexpr int kPieceCtxLsb = 2;
-constexpr int kPieceBytesLsb = 10;
-constexpr int kPieceDataLsb = 15;
+// seq_piece_t, least significant field first
+constexpr int kPieceBits = 146;
+constexpr int kPieceRecombBit = 0;
+constexpr int kPieceTailBit = 1;
+constexpr int kPieceHoldBit = 2;
+constexpr int kPieceLastBit = 3;
+constexpr int kPieceFailBit = 4;
+constexpr int kPieceCtxLsb = 5;
+constexpr int kPieceBytesLsb = 13;
+constexpr int kPieceDataLsb = 18;
+
+// out_piece_t of the stealing unit's C_m
+constexpr int kFrontBits = 143;
+constexpr int kFrontLastBit = 0;
+constexpr int kFrontFailBit = 1;
+constexpr int kFrontCtxLsb = 2;
+constexpr int kFrontBytesLsb = 10;
+constexpr int kFrontDataLsb = 15;
 
 // eg_hdr_t
 constexpr int kHdrBytesLsb = 1;
@@ -94,6 +105,8 @@ struct Phase {
   double gap_prob = 0.2;      // no piece this cycle
   double partial_prob = 0.3;  // fewer pieces than could be sent
   double lane_skip_prob = 0.2;
+  double steal_prob = 0.0;    // a full piece goes as C_{m-1}, the next as C_m
+  double stray_prob = 0.0;    // an idle lane carries a held block or a tail
   double hdr_prob = 0.7;      // a header is offered
   double io_end_prob = 0.3;
   Ready ready = Ready::kRandom;
@@ -146,14 +159,18 @@ class Harness {
     top_->clk = 0;
     top_->rst_n = 1;
     top_->seq_eg_valid = 0;
+    top_->cts_eg_valid = 0;
     top_->ctx_eg_hdr_valid = 0;
     top_->m_tready = 0;
     top_->eval();
     reset_cycles(3);
     for (const Phase& phase : phases) run_phase(phase);
-    std::printf("lanes %d, %llu cycles, %llu beats, %llu pieces\n", lanes_,
-                (unsigned long long)cycle_, (unsigned long long)beats_total_,
-                (unsigned long long)pieces_total_);
+    std::printf("lanes %d, %llu cycles, %llu beats, %llu pieces, %llu stealing pairs, "
+                "%llu held blocks or tails dropped\n",
+                lanes_, (unsigned long long)cycle_, (unsigned long long)beats_total_,
+                (unsigned long long)pieces_total_, (unsigned long long)steals_,
+                (unsigned long long)strays_);
+    expect(steals_ > 0 && strays_ > 0, "stealing traffic never reached egress");
     report("idle latency, last piece of a beat to the beat (cycles)", idle_latency_);
     report("piece to the beat with its last byte, one chunk at a time", piece_latency_idle_);
     report("piece to the beat with its last byte, full rate", piece_latency_busy_);
@@ -225,6 +242,10 @@ class Harness {
   std::deque<Chunk> sendable_;   // header accepted, pieces left to send
   bool hdr_offered_ = false;
   int credits_ = kEgressDepth;
+  bool front_due_ = false;  // small build: C_m goes in the coming cycle
+  Piece front_;
+  uint64_t steals_ = 0;
+  uint64_t strays_ = 0;
   uint64_t pieces_made_ = 0;
   uint64_t last_progress_ = 0;
   bool burst_level_ = true;
@@ -356,6 +377,11 @@ inline void Harness::drive() {
   for (int bit = 0; bit < lanes_ * kPieceBits; bit += 32) {
     set_bits(words, bit, std::min(32, lanes_ * kPieceBits - bit), rng_());
   }
+  uint32_t* front_words = top_->cts_eg_piece.data();
+  for (int bit = 0; bit < kFrontBits; bit += 32) {
+    set_bits(front_words, bit, std::min(32, kFrontBits - bit), rng_());
+  }
+  top_->cts_eg_valid = 0;
   int available = 0;
   for (const Chunk& chunk : sendable_) {
     if (chunk.release > cycle_) break;
@@ -363,19 +389,65 @@ inline void Harness::drive() {
     if (available >= lanes_) break;
   }
   int count = 0;
-  if (phase_cycle >= phase_.hold_pieces && !chance(phase_.gap_prob)) {
+  bool steal = false;
+  if (front_due_) {
+    // The small build's C_m has its cycle to itself
+  } else if (phase_cycle >= phase_.hold_pieces && !chance(phase_.gap_prob)) {
     count = std::min({lanes_, credits_, available});
     if (count > 1 && chance(phase_.partial_prob)) count = 1 + below(count);
+    if (count > 0 && credits_ >= 2 && chance(phase_.steal_prob)) {
+      // C_{m-1} must be a whole piece with C_m after it in its chunk. In the
+      // large build C_m also takes the fail flag of C_{m-1}.
+      const Chunk& chunk = sendable_.front();
+      const Piece& first = chunk.pieces[0];
+      steal = first.bytes == kBlockBytes && !first.last &&
+              (lanes_ == 1 || !first.fail || chunk.pieces[1].fail);
+      if (steal) count = 1;
+    }
   }
-  int lane = 0;
-  if (count == 1 && lanes_ > 1 && chance(phase_.lane_skip_prob)) lane = 1 + below(lanes_ - 1);
-  uint32_t valid = 0;
-  for (int sent = 0; sent < count; sent++, lane++) {
+
+  auto take = [&]() {
     Chunk& chunk = sendable_.front();
     const Piece piece = chunk.pieces.front();
     chunk.pieces.pop_front();
     if (chunk.pieces.empty()) sendable_.pop_front();
+    credits_--;
+    return piece;
+  };
+  auto arrive = [&](const Piece& piece) {
+    arrival_[piece.index] = cycle_;
+    waiting_pieces_.push_back(piece.index);
+    pieces_total_++;
+    last_progress_ = cycle_;
+  };
+  auto drive_front = [&](const Piece& piece) {
+    top_->cts_eg_valid = 1;
+    set_bits(front_words, kFrontLastBit, 1, piece.last);
+    set_bits(front_words, kFrontFailBit, 1, piece.fail);
+    set_bits(front_words, kFrontCtxLsb, 8, uint64_t(piece.ctx));
+    set_bits(front_words, kFrontBytesLsb, 5, uint64_t(piece.bytes));
+    for (int i = 0; i < kBlockBytes; i++) {
+      set_bits(front_words, kFrontDataLsb + 8 * i, 8, piece.fail ? 0 : piece.data[i]);
+    }
+    arrive(piece);
+  };
+
+  if (front_due_) {
+    front_due_ = false;
+    drive_front(front_);
+  }
+
+  int lane = 0;
+  if (count == 1 && !steal && lanes_ > 1 && chance(phase_.lane_skip_prob)) {
+    lane = 1 + below(lanes_ - 1);
+  }
+  uint32_t valid = 0;
+  for (int sent = 0; sent < count; sent++, lane++) {
+    const Piece piece = take();
     const int base = lane * kPieceBits;
+    set_bits(words, base + kPieceRecombBit, 1, 0);
+    set_bits(words, base + kPieceTailBit, 1, 0);
+    set_bits(words, base + kPieceHoldBit, 1, 0);
     set_bits(words, base + kPieceLastBit, 1, piece.last);
     set_bits(words, base + kPieceFailBit, 1, piece.fail);
     set_bits(words, base + kPieceCtxLsb, 8, uint64_t(piece.ctx));
@@ -384,11 +456,37 @@ inline void Harness::drive() {
       set_bits(words, base + kPieceDataLsb + 8 * i, 8, piece.data[i]);
     }
     valid |= 1u << lane;
-    arrival_[piece.index] = cycle_;
-    waiting_pieces_.push_back(piece.index);
-    credits_--;
-    pieces_total_++;
-    last_progress_ = cycle_;
+    arrive(piece);
+  }
+
+  // C_{m-1} carries the tail's byte count and may carry chunk_last, and egress
+  // must send it as a whole block that does not end the chunk
+  if (steal) {
+    set_bits(words, kPieceRecombBit, 1, 1);
+    set_bits(words, kPieceBytesLsb, 5, uint64_t(1 + below(kBlockBytes)));
+    set_bits(words, kPieceLastBit, 1, uint64_t(rng_() & 1));
+    const Piece front = take();
+    if (lanes_ > 1) {
+      drive_front(front);
+    } else {
+      front_ = front;
+      front_due_ = true;
+    }
+    steals_++;
+  }
+
+  // A held block or a tail on an idle lane must leave no trace
+  if (!steal && !top_->cts_eg_valid && chance(phase_.stray_prob)) {
+    const int stray = below(lanes_);
+    if (!(valid >> stray & 1u)) {
+      const int base = stray * kPieceBits;
+      const bool hold = rng_() & 1;
+      set_bits(words, base + kPieceRecombBit, 1, 0);
+      set_bits(words, base + kPieceTailBit, 1, !hold);
+      set_bits(words, base + kPieceHoldBit, 1, hold);
+      valid |= 1u << stray;
+      strays_++;
+    }
   }
   top_->seq_eg_valid = valid;
 
@@ -546,6 +644,7 @@ inline void Harness::reset_cycles(int cycles) {
   for (int i = 0; i < cycles; i++) {
     top_->clk = 0;
     top_->seq_eg_valid = 0;
+    top_->cts_eg_valid = 0;
     top_->ctx_eg_hdr_valid = rng_() & 1;
     top_->ctx_eg_hdr = uint32_t(rng_()) & 0x3fffff;
     top_->m_tready = rng_() & 1;
@@ -572,6 +671,7 @@ inline void Harness::clear_model() {
   sendable_.clear();
   hdr_offered_ = false;
   credits_ = kEgressDepth;
+  front_due_ = false;
   beats_.clear();
   beats_seen_ = beats_made_;
   frees_.clear();
@@ -692,6 +792,8 @@ inline std::vector<Phase> Harness::standard_phases() {
   Phase random;
   random.name = "random";
   random.chunks = 1500;
+  random.steal_prob = 0.1;
+  random.stray_prob = 0.1;
   phases.push_back(random);
 
   Phase bursty;
@@ -701,6 +803,8 @@ inline std::vector<Phase> Harness::standard_phases() {
   bursty.fail_prob = 0.3;
   bursty.gap_prob = 0.05;
   bursty.ready = Ready::kBursty;
+  bursty.steal_prob = 0.2;
+  bursty.stray_prob = 0.2;
   phases.push_back(bursty);
 
   Phase shorts;

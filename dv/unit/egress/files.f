@@ -2,6 +2,7 @@ rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv
 rtl/common/sj_skid.sv
+rtl/egress/sj_egress_merge.sv
 rtl/egress/sj_egress_buf.sv
 rtl/egress/sj_egress_pack.sv
 rtl/egress/sj_egress.sv
