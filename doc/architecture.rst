@@ -90,10 +90,11 @@ Units
    * - ciphertext stealing
      - ``sj_cts``
      - steal record, the held block of each context, recombined blocks sent
-       back to the sequencer, the order of a stealing pair at egress
+       back to the sequencer, ``C_m`` held for egress
    * - egress
      - ``sj_egress``
-     - egress buffer, packing of pieces into beats, sideband, skid buffer
+     - merge of finished pieces with ``C_m``, egress buffer, packing of
+       pieces into beats, sideband, skid buffer
    * - key manager
      - ``sj_keymgr``
      - slot RAMs and state, RFC 3394 unwrap, load and zeroize
@@ -235,8 +236,9 @@ Lane input and output (``seq_lane_*``, ``lane_seq_*``)
    out as a unit of its own.
 
 Finished pieces (``seq_cts_*``)
-   The sequencer sends up to ``Lanes`` finished pieces a cycle to the
-   stealing unit as ``seq_piece_t`` without a ready. A normal piece carries
+   The sequencer sends up to ``Lanes`` finished pieces a cycle as
+   ``seq_piece_t`` without a ready. The same flops feed both the stealing
+   unit and egress (``seq_eg_*`` at the egress ports). A normal piece carries
    its output after the post-XOR. A ``hold`` piece carries the output of a
    unit's last full block. A ``tail`` piece carries the tail's bytes as they
    came from the repacker (a tail goes through the lane as a marker with a
@@ -263,19 +265,22 @@ Credits (``eg_seq_credit``, ``cts_seq_credit``)
    The sequencer issues a piece into a lane only while it holds an egress
    credit for it, starting with ``EgressDepth``. Egress returns one credit
    for each piece that leaves its buffer, as a count per cycle, and the
-   stealing unit returns one in the cycle it parks a held block. The tail's
-   credit is used for ``C_m`` and the recombined block takes a fresh one, so
-   a unit with a tail takes three credits and gives three back, and a
-   context waiting for its tail holds none.
+   stealing unit returns one in the cycle after it parks a held block. The
+   tail's credit is used for ``C_m`` and the recombined block takes a fresh
+   one, so a unit with a tail takes three credits and gives three back, and
+   a context waiting for its tail holds none.
 
-Finished pieces (``cts_eg_*``)
-   The stealing unit passes every normal piece to egress in the cycle it
-   arrives, as an ``out_piece_t``, so it adds no cycle. It keeps held blocks
-   and tails. When a ``recomb`` piece arrives it sends it as ``C_{m-1}`` on
-   lane 0 and the tail's first ``b`` bytes of the held block as ``C_m``,
-   with the tail's ``chunk_last``, on lane 1 in the same cycle in the large
-   build and on lane 0 in the next cycle in the small build. Both are
-   failed when the recombined block failed.
+``C_m`` (``cts_eg_valid``, ``cts_eg_piece``)
+   The stealing unit hands egress only ``C_m``, the held block's first ``b``
+   bytes with the tail's byte count and ``chunk_last``, as an
+   ``out_piece_t`` straight from its flops. Egress drops ``hold`` and
+   ``tail`` pieces from the sequencer and sends a ``recomb`` piece as
+   ``C_{m-1}``, a whole block without ``chunk_last``, on lane 0. In the large
+   build ``cts_eg_valid`` is high while ``C_m`` waits, and egress puts
+   ``C_m`` on the last lane beside ``C_{m-1}``, which the sequencer leaves
+   empty. In the small build ``cts_eg_valid`` pulses in the cycle after
+   ``C_{m-1}``, which the sequencer also leaves empty, and ``C_m`` goes on
+   lane 0. Both pieces are failed when the recombined block failed.
 
 Egress chunk header (``ctx_eg_hdr``)
    The planner sends one ``eg_hdr_t`` for every chunk whose egress byte count
@@ -563,16 +568,19 @@ cycle.
 Ciphertext stealing
 ~~~~~~~~~~~~~~~~~~~
 
-``sj_cts`` sits between the sequencer and egress of each direction. Normal
-pieces pass through on their own lane with no register. A held block is
-written into the steal record, a ``steal_rec_t`` per context in a 1R1W RAM
-behind the same write buffer as the other records, and a context bit in
-flops marks it as parked. Its credit goes back in the same cycle. A tail
-reads the record in the cycle it arrives, so a held block beside it on lane 0
-or one still in the write buffer is found. One cycle later we join the two
-into the recombined block and keep ``C_m``, and the cycle after that the
-offer is valid. The same unit serves both directions because they differ
-only in the tweaks.
+``sj_cts`` sits beside the sequencer and egress of each direction. Normal
+pieces do not pass through it. They go from the sequencer's output flops
+straight to egress, so that the stealing unit has no path from an input port
+to an output port and adds no cycle. A held block is written into the steal
+record, a ``steal_rec_t`` per context in a 1R1W RAM behind the same write
+buffer as the other records, and a context bit in flops marks it as parked.
+Its credit goes back from a flop in the next cycle. The sequencer is one
+credit short for that cycle, which does not slow it down because a held block
+comes at most once per unit. A tail reads the record in the cycle it arrives,
+so a held block beside it on lane 0 or one still in the write buffer is found.
+One cycle later we join the two into the recombined block and keep ``C_m``,
+and the cycle after that the offer is valid. The same unit serves both
+directions because they differ only in the tweaks.
 
 A tail whose context has no parked block, which can only happen after a
 reset, offers a failed pair, so nothing from before the reset leaves. A
@@ -583,18 +591,20 @@ stealing pair is out in a direction at a time, so one register holds
 Egress
 ~~~~~~
 
-Egress packs arriving pieces from index 0 into a buffer of ``EgressDepth``
-pieces, held in ``Lanes`` 1R1W banks with piece slot ``s`` in bank
-``s mod Lanes``, in front of a window of ``4 * Lanes`` flop entries. While the
-RAM is empty, pieces go straight into the window, so an idle engine sees 3
-cycles from a piece's arrival to its beat on ``m_tvalid``. The packer's first
-stage takes up to ``Lanes`` pieces of one chunk from the window, stopping at
-``chunk_last``, zeroes bytes past each piece's length and every byte of a
-failed piece, and returns one credit per piece taken. Its second stage
-appends that group to the bytes held over from earlier groups and sends a
-beat whenever a full beat is ready or the chunk ends. Each beat takes its
-sideband from the head of the header queue and leaves through a skid buffer.
-The context-free pulse follows the accepted I/O-end beat by one cycle.
+Egress first merges the sequencer's pieces with ``C_m`` as described for the
+``cts_eg_*`` port, with no register, and packs the result from index 0 into a
+buffer of ``EgressDepth`` pieces. The buffer is held in ``Lanes`` 1R1W banks
+with piece slot ``s`` in bank ``s mod Lanes``, in front of a window of
+``4 * Lanes`` flop entries. While the RAM is empty, pieces go straight into the
+window, so an idle engine sees 3 cycles from a piece's arrival to its beat on
+``m_tvalid``. The packer's first stage takes up to ``Lanes`` pieces of one
+chunk from the window, stopping at ``chunk_last``, zeroes bytes past each
+piece's length and every byte of a failed piece, and returns one credit per
+piece taken. Its second stage appends that group to the bytes held over from
+earlier groups and sends a beat whenever a full beat is ready or the chunk
+ends. Each beat takes its sideband from the head of the header queue and
+leaves through a skid buffer. The context-free pulse follows the accepted
+I/O-end beat by one cycle.
 
 Key manager
 ~~~~~~~~~~~
