@@ -318,6 +318,35 @@ Test plan
      - ``cts_throughput``
      - 520-byte units in 520-byte chunks, both directions busy, figure
        printed, no target
+   * - tailed units against a stalled egress
+     - ``cts_stall_release``
+     - egress stalled for 100 to 1500 cycles at a time and released for
+       single cycles, then ready 5% of cycles, units of 520, 31, 4097 and
+       24 bytes on both directions, half of the I/Os cut at every held block
+   * - select registers read back
+     - ``select_readback``
+     - ``NS_SEL``, ``SLOT_SEL`` and ``CTX_SEL`` written and their state
+       register read in the next transfer, the select moving every time,
+       namespaces with different epochs, slots with different generations
+       and sizes, contexts idle, busy in either direction or holding codes 7
+       and 8, also with traffic running on other contexts
+   * - status while a command runs
+     - ``status_polling``
+     - ``NS_STATE``, ``SLOT_STATE`` and the command status registers polled
+       through commits, disables, loads and zeroizes, with and without
+       reads of other namespaces and slots in between
+   * - descriptor at the completion of a namespace command
+     - ``desc_meets_command``
+     - descriptors presented from 45 cycles before to 5 cycles after a
+       disable or a commit of their namespace completes, each cycle from
+       one before to one after hit, recommits that change the unit size,
+       units of 512, 4096, 520 and 31 bytes
+   * - tweak set-up at full rate
+     - ``tweak_rate``
+     - 16-byte and 32-byte units and 512-byte units in chunks of one block
+       or one beat, round robin over 48 contexts (128 in the large build)
+       on both directions, egress ready 70% and 30% of cycles, one-block
+       I/Os
 
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default

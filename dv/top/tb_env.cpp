@@ -216,6 +216,7 @@ void Env::step() {
                 egress_[kDec].expected.size()));
   }
   if (!pending()) last_progress_ = cycle_;
+  if (cycle_hook_) cycle_hook_();
 }
 
 void Env::run(uint64_t cycles) {
@@ -418,6 +419,19 @@ void Env::drive_egress(int dir) {
       }
       eg.burst_left--;
       eg.ready = eg.burst_on;
+      break;
+    case Ready::Trickle:
+      eg.ready = false;
+      if (eg.burst_left > 0) {
+        eg.burst_left--;
+      } else if (eg.releases_left > 0) {
+        eg.ready = true;
+        eg.releases_left--;
+        eg.burst_left = eg.releases_left > 0 ? static_cast<int>(rand_range(1, 6))
+                                             : static_cast<int>(rand_range(100, 1500));
+      } else {
+        eg.releases_left = static_cast<int>(rand_range(16, 96));
+      }
       break;
   }
   OUT_PORT(dir, tready) = eg.ready ? 1 : 0;
@@ -1108,19 +1122,21 @@ void Env::clear_errors() {
 // Context codes after the traffic has drained; a context whose code came from an I/O that met
 // a command holds one of the codes the command rule allows
 void Env::check_ctx_codes() {
-  for (uint32_t ctx = 0; ctx < build_.num_ctx; ctx++) {
-    wr(sj::reg::kCtxSel, ctx);
-    if (ctx_codes_[ctx].empty()) {
-      rd(sj::reg::kCtxState);
-      continue;
-    }
-    uint32_t code = (rd_raw(sj::reg::kCtxState) >> 8) & 0x1F;
-    std::string allowed;
-    for (uint32_t c : ctx_codes_[ctx]) allowed += " " + std::to_string(c);
-    check(ctx_codes_[ctx].count(code) != 0,
-          format("context %u holds error code %u, the command rule allows%s", ctx, code,
-                 allowed.c_str()));
+  for (uint32_t ctx = 0; ctx < build_.num_ctx; ctx++) check_ctx_code(ctx);
+}
+
+void Env::check_ctx_code(uint32_t ctx) {
+  wr(sj::reg::kCtxSel, ctx);
+  if (ctx_codes_[ctx].empty()) {
+    rd(sj::reg::kCtxState);
+    return;
   }
+  uint32_t code = (rd_raw(sj::reg::kCtxState) >> 8) & 0x1F;
+  std::string allowed;
+  for (uint32_t c : ctx_codes_[ctx]) allowed += " " + std::to_string(c);
+  check(ctx_codes_[ctx].count(code) != 0,
+        format("context %u holds error code %u, the command rule allows%s", ctx, code,
+               allowed.c_str()));
 }
 
 // Traffic

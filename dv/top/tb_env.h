@@ -63,7 +63,8 @@ struct IoSpec {
   Bytes payload;
 };
 
-enum class Ready { Always, Random, Bursty };
+// Trickle holds tready low for long stretches and then raises it for single cycles
+enum class Ready { Always, Random, Bursty, Trickle };
 
 struct ApbOp {
   bool write = false;
@@ -212,6 +213,7 @@ class Env {
   const std::vector<Command>& commands() const { return commands_; }
   const std::vector<SlotKey>& slot_keys(uint32_t slot) const { return slot_keys_.at(slot); }
   void check_ctx_codes();
+  void check_ctx_code(uint32_t ctx);
   bool ctx_code_exact(uint32_t ctx) const { return ctx_codes_.at(ctx).empty(); }
 
   // Traffic
@@ -236,6 +238,8 @@ class Env {
     ready_percent_ = percent;
   }
   void set_capture(bool on) { capture_ = on; }
+  // Called at the end of every cycle, after the rising edge
+  void set_cycle_hook(std::function<void()> hook) { cycle_hook_ = std::move(hook); }
   Bytes& captured(int dir, uint32_t ctx) { return capture_data_[dir][ctx]; }
   void set_timing(bool on) { timing_ = on; }
   std::map<uint64_t, ChunkTiming>& timing(int dir) { return timing_data_[dir]; }
@@ -277,6 +281,7 @@ class Env {
     bool ready = false;
     int burst_left = 0;
     bool burst_on = true;
+    int releases_left = 0;
     // Chunk in progress of an I/O with two outcomes, and its chunk index under each outcome
     bool open_choice = false;
     uint32_t choice_ctx = 0;
@@ -418,6 +423,7 @@ class Env {
   TrafficStats stats_;
   uint64_t irq_seen_ = UINT64_MAX;
   bool irq_watch_ = false;
+  std::function<void()> cycle_hook_;
 };
 
 // Test registry

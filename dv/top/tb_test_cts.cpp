@@ -538,6 +538,40 @@ void cts_reset_held(Env& env) {
   env.check_status_regs();
 }
 
+// Tailed units on both directions against an egress that stalls for hundreds of cycles and then
+// takes single beats. The ingress keeps offering meanwhile, so the stealing units run out of room
+// toward the egress with held blocks waiting and pairs half recombined.
+void cts_stall_release(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.load_key(2, true, env.random_key(true));
+  env.load_key(3, false, env.random_key(false));
+  const uint32_t sizes[] = {520, 31, 4097, 24};
+  for (uint32_t ns = 0; ns < 4; ns++) env.commit_ns(ns, linear_ns(ns, sizes[ns]));
+  const uint32_t contexts = std::min<uint32_t>(48, env.build().num_ctx);
+
+  for (int round = 0; round < 2; round++) {
+    env.set_ready(round == 0 ? Ready::Trickle : Ready::Random, 5);
+    std::vector<IoSpec> ios;
+    for (uint32_t i = 0; i < 64; i++) {
+      const uint32_t ns = static_cast<uint32_t>(env.rand_range(0, 3));
+      const uint32_t ctx = static_cast<uint32_t>(env.rand_range(0, contexts - 1));
+      const int dir = env.chance(50) ? kEnc : kDec;
+      IoSpec io = random_io(env, ctx, dir, ns, sizes[ns], env.rand_range(0, 100000),
+                            ns == 2 ? 1 : 4, env.chance(30));
+      // Half of the I/Os stop every chunk at a held block, so each tail waits for a later chunk
+      if (env.chance(50)) io.chunks = cut(io.bytes, held_ends(sizes[ns], io.block, io.bytes, true));
+      ios.push_back(io);
+    }
+    env.post_interleaved(ios, contexts);
+    env.drain(4000000);
+    expect_clean(env, ios);
+  }
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("cts_units", 301, cts_units),
     register_test("cts_tails", 302, cts_tails),
@@ -547,6 +581,7 @@ const int registered[] = {
     register_test("cts_long_run", 306, cts_long_run),
     register_test("cts_throughput", 307, cts_throughput),
     register_test("cts_reset_held", 308, cts_reset_held),
+    register_test("cts_stall_release", 309, cts_stall_release),
 };
 
 }  // namespace

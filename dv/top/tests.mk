@@ -70,6 +70,12 @@ TOP_TESTS += \
   large:first_cycle_after_reset \
   large:reset_mid_traffic \
   large:first_beat_after_desc
+TOP_TESTS += \
+  small:select_readback \
+  small:status_polling \
+  small:desc_meets_command \
+  small:tweak_rate \
+  small:cts_stall_release
 
 # Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
 # SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
