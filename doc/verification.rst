@@ -345,8 +345,14 @@ Test plan
      - ``tweak_rate``
      - 16-byte and 32-byte units and 512-byte units in chunks of one block
        or one beat, round robin over 48 contexts (128 in the large build)
-       on both directions, egress ready 70% and 30% of cycles, one-block
-       I/Os
+       on both directions, egress ready 70% and 30% of cycles, ingress
+       gaps, one-block I/Os
+   * - zeroize at full tweak rate
+     - ``zeroize_short_units``
+     - zeroize and reload of one of five slots (six rounds, four in the
+       large build) while one-block and one-beat chunks of 16-byte rotation
+       units and 32-byte linear units of 48 contexts (64 in the large
+       build) run on both directions, I/Os taken in while the slot is empty
 
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
@@ -354,7 +360,11 @@ by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
 runs a subset of the tests: the data tests, errors, latency, its two
 throughput tests, every stealing test, the command tests, the reset tests
 (``reset_mid_traffic``, ``first_cycle_after_reset``,
-``first_beat_after_desc``) and two soak seeds.
+``first_beat_after_desc``), two soak seeds, the six tests from
+``cts_stall_release`` to ``zeroize_short_units`` in the table above, and
+``regs``, ``scopes``, ``recommit_in_flight``, ``key_load``,
+``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
+``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in

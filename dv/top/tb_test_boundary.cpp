@@ -528,9 +528,11 @@ void tweak_rate(Env& env) {
                                                env.build().num_ctx);
   const uint32_t beat = static_cast<uint32_t>(kBeatBytes);
 
-  const int percents[] = {70, 30};
+  // Egress ready 70% and 30% of cycles with back-to-back ingress, then ingress gaps
+  const int percents[] = {70, 30, 90};
   for (int percent : percents) {
     env.set_ready(Ready::Random, percent);
+    env.set_gap(percent == 90 ? 40 : 0);
     std::vector<IoSpec> ios;
     for (uint32_t i = 0; i < 4 * contexts; i++) {
       const uint32_t ns = i % 3;
@@ -551,6 +553,7 @@ void tweak_rate(Env& env) {
 
   // One-block I/Os, a descriptor for every block
   env.set_ready(Ready::Random, 70);
+  env.set_gap(0);
   std::vector<IoSpec> ios;
   for (uint32_t i = 0; i < 3 * contexts; i++) {
     ios.push_back(env.make_io(i % contexts, i % 2 == 0 ? kEnc : kDec, 0,
@@ -563,11 +566,70 @@ void tweak_rate(Env& env) {
   env.check_status_regs();
 }
 
+// Zeroize and reload of a slot while one-block chunks of many contexts read keys of four slots
+// in turn, so that the zeroize meets key reads in every cycle
+void zeroize_short_units(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Random, 80);
+  env.load_slots(0, 8);
+  sj::NsConfig rotation;
+  rotation.rotate = true;
+  rotation.modulus = 4;
+  rotation.base = 0;
+  rotation.unit_bytes = 16;
+  rotation.first = 0;
+  rotation.last = 1ull << 30;
+  rotation.limit44 = true;
+  env.commit_ns(0, rotation);
+  env.commit_ns(1, linear_ns(4, 32));
+  const uint32_t contexts = std::min<uint32_t>(env.build().lanes > 1 ? 64 : 48,
+                                               env.build().num_ctx);
+  const int rounds = env.build().lanes > 1 ? 4 : 6;
+  const uint32_t beat = static_cast<uint32_t>(kBeatBytes);
+
+  auto post_batch = [&](int round, uint32_t max_blocks) {
+    std::vector<IoSpec> ios;
+    for (uint32_t i = 0; i < 2 * contexts; i++) {
+      const uint32_t chunk = env.chance(50) ? 16u : beat;
+      ios.push_back(env.make_io(i % contexts, (i + static_cast<uint32_t>(round)) % 2 == 0 ? kEnc
+                                                                                     : kDec,
+                                i % 2, env.rand_range(0, 1ull << 19),
+                                16 * static_cast<uint32_t>(env.rand_range(4, max_blocks)),
+                                [chunk](uint32_t left) { return std::min(chunk, left); }));
+    }
+    env.post_interleaved(ios, contexts, true);
+  };
+
+  for (int round = 0; round < rounds; round++) {
+    post_batch(round, 24);
+    env.run(env.rand_range(200, 1500));
+    const uint32_t slot = round % 2 == 0 ? static_cast<uint32_t>(env.rand_range(0, 3)) : 4;
+    env.zeroize(slot);
+    // I/Os taken in while the slot is empty, which run into its reload
+    post_batch(round, 48);
+    env.run(env.rand_range(0, 50));
+    const bool key256 = env.chance(50);
+    env.load_key(slot, key256, env.random_key(key256));
+    env.drain(2000000);
+  }
+  const TrafficStats& s = env.stats();
+  env.note(text("%" PRIu64 " I/Os met a command, %" PRIu64 " failed; %" PRIu64
+                " correct and %" PRIu64 " failed pieces",
+                s.exposed_ios, s.failed_ios, s.good_pieces, s.failed_pieces));
+  env.note(text("correct pieces leaving after the zeroize %" PRIu64, s.good_after_zeroize));
+  env.check(s.failed_ios > 0, "some I/O failed on a zeroize");
+  env.check_ctx_codes();
+  env.clear_errors();
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("select_readback", 601, select_readback),
     register_test("status_polling", 602, status_polling),
     register_test("desc_meets_command", 603, desc_meets_command),
     register_test("tweak_rate", 604, tweak_rate),
+    register_test("zeroize_short_units", 605, zeroize_short_units),
 };
 
 }  // namespace

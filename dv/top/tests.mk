@@ -75,7 +75,24 @@ TOP_TESTS += \
   small:status_polling \
   small:desc_meets_command \
   small:tweak_rate \
-  small:cts_stall_release
+  small:zeroize_short_units \
+  small:cts_stall_release \
+  large:select_readback \
+  large:status_polling \
+  large:desc_meets_command \
+  large:tweak_rate \
+  large:zeroize_short_units \
+  large:cts_stall_release \
+  large:regs \
+  large:scopes \
+  large:recommit_in_flight \
+  large:key_load \
+  large:zeroize_traffic \
+  large:loads_in_flight \
+  large:alpha_jump \
+  large:new_io_after_carry \
+  large:random_start \
+  large:cts_reset_held
 
 # Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
 # SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
