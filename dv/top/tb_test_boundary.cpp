@@ -45,8 +45,9 @@ void prepare_namespaces(Env& env, uint32_t base_slot) {
   std::vector<uint32_t> list;
   for (uint32_t ns = 0; ns < std::min<uint32_t>(12, env.build().num_ns); ns++) list.push_back(ns);
   if (env.build().num_ns > 12) list.push_back(env.build().num_ns - 2);
-  for (uint32_t ns : list) {
-    const uint32_t commits = 1 + ns % 4;
+  for (size_t position = 0; position < list.size(); position++) {
+    const uint32_t ns = list[position];
+    const uint32_t commits = 1 + static_cast<uint32_t>(position);
     for (uint32_t k = 0; k < commits; k++) {
       env.commit_ns(ns, linear_ns(base_slot, 512 + 16 * ns));
       if (k + 1 < commits || ns % 2 == 1) env.disable_ns(ns);
@@ -316,8 +317,11 @@ void status_polling(Env& env) {
   env.set_gap(0);
   env.set_ready(Ready::Always);
   const std::vector<uint32_t> slots = prepare_slots(env);
-  prepare_namespaces(env, 0);
   std::vector<uint32_t> others(slots.begin() + 4, slots.end());
+  for (uint32_t ns = 0; ns < std::min<uint32_t>(8, env.build().num_ns); ns++) {
+    env.commit_ns(ns, linear_ns(0, 512));
+    if (ns % 2 == 1) env.disable_ns(ns);
+  }
 
   // Slots 0 to 3 are loaded and zeroized over and over, the rest stay as prepared
   for (int round = 0; round < 8; round++) {
