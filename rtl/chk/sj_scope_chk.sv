@@ -5,20 +5,25 @@ module sj_scope_chk
     parameter int NumSlots = 32,
     parameter int NumNs = 8
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           reg_scope_commit,
-    input logic           reg_scope_disable,
-    input logic           scope_reg_busy,
-    input logic           scope_reg_done,
-    input commit_result_e scope_reg_result,
-    input logic           twk_scope_valid,
-    input logic           scope_twk_valid,
-    input scope_rsp_t     scope_twk_rsp,
-    input ns_entry_t      table_q          [NumNs]
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     reg_scope_commit,
+    input logic                     reg_scope_disable,
+    input logic           [NsW-1:0] reg_scope_ns,
+    input ns_entry_t                scope_reg_entry,
+    input logic           [NsW-1:0] ctx_scope_ns,
+    input ns_entry_t                scope_ctx_entry,
+    input logic                     scope_reg_busy,
+    input logic                     scope_reg_done,
+    input commit_result_e           scope_reg_result,
+    input logic                     twk_scope_valid,
+    input logic                     scope_twk_valid,
+    input scope_rsp_t               scope_twk_rsp,
+    input ns_entry_t                table_q          [NumNs]
 );
 
   localparam int CountW = $clog2(ScopeLatency + 2);
+  localparam int IdxW = (NumNs > 1) ? $clog2(NumNs) : 1;
 
   // Requests in flight
   logic [CountW-1:0] in_flight_q;
@@ -62,6 +67,22 @@ module sj_scope_chk
   result_held :
   assert property (@(posedge clk) disable iff (!rst_n) !scope_reg_done |-> $stable(
       scope_reg_result
+  ));
+
+  // Lookups show the table of the cycle before, as it was before that
+  // cycle's write
+  function automatic ns_entry_t table_at(input logic [NsW-1:0] ns);
+    return ({1'b0, ns} < (NsW + 1)'(NumNs)) ? table_q[IdxW'(ns)] : '0;
+  endfunction
+
+  lookup_reg_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) scope_reg_entry == $past(
+      table_at(reg_scope_ns)
+  ));
+
+  lookup_ctx_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) scope_ctx_entry == $past(
+      table_at(ctx_scope_ns)
   ));
 
   // Every enabled entry passed its commit checks

@@ -21,8 +21,8 @@ module sj_ctx_intake
     output logic  desc_ready,
     input  desc_t desc,
 
-    // Namespace lookup, answered in the same cycle. The scope fields are
-    // the resolver's own business.
+    // Namespace lookup, answered from a register one cycle later. The scope
+    // fields are the resolver's own business.
     output logic      [NsW-1:0] ctx_scope_ns,
     /* verilator lint_off UNUSEDSIGNAL */
     input  ns_entry_t           scope_ctx_entry,
@@ -76,12 +76,9 @@ module sj_ctx_intake
 
   intake_state_e state_q;
 
-  // Descriptor and the namespace fields it is checked against
+  // Descriptor and the namespace fields kept past the compare stage
   desc_t desc_q;
-  logic entry_enable_q;
   logic [UnitBytesW-1:0] entry_unit_bytes_q;
-  logic [UnitW-1:0] entry_first_q;
-  logic [UnitW-1:0] entry_last_q;
   logic [EpochW-1:0] entry_epoch_q;
 
   // First compare stage
@@ -133,6 +130,9 @@ module sj_ctx_intake
   logic [NumCtx-1:0] dir_q;
   logic [NumCtx-1:0] pending_q;
 
+  logic entry_tailed;
+  logic [UnitW-1:0] entry_first;
+  logic [UnitW-1:0] entry_last;
   logic offer;
   logic [IndexW-1:0] desc_index;
   logic freed_now;
@@ -152,6 +152,9 @@ module sj_ctx_intake
   logic [UnitBytesW-1:0] rem_end;
 
   assign ctx_scope_ns = desc_q.ns;
+  assign entry_tailed = scope_ctx_entry.unit_bytes[3:0] != '0;
+  assign entry_first = scope_ctx_entry.first_unit;
+  assign entry_last = scope_ctx_entry.last_unit;
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,7 +168,7 @@ module sj_ctx_intake
           end
         end
         IntakeLook:    state_q <= IntakeCompare;
-        IntakeCompare: state_q <= (entry_unit_bytes_q[3:0] != '0) ? IntakeDivide : IntakeDecide;
+        IntakeCompare: state_q <= entry_tailed ? IntakeDivide : IntakeDecide;
         IntakeDivide: begin
           if (step_q == '0) begin
             state_q <= IntakeEnd;
@@ -183,16 +186,16 @@ module sj_ctx_intake
     end
   end
 
-  // Copy and lookup
+  // Copy and lookup. The resolver registers the entry of desc_q.ns at the
+  // end of IntakeLook, so IntakeCompare reads it straight from the port and
+  // keeps the two fields that later stages need. Every check of a
+  // descriptor uses that one sample of its entry.
   always_ff @(posedge clk) begin
     if (state_q == IntakeIdle && desc_valid) begin
       desc_q <= desc;
     end
-    if (state_q == IntakeLook) begin
-      entry_enable_q     <= scope_ctx_entry.enable;
+    if (state_q == IntakeCompare) begin
       entry_unit_bytes_q <= scope_ctx_entry.unit_bytes;
-      entry_first_q      <= scope_ctx_entry.first_unit;
-      entry_last_q       <= scope_ctx_entry.last_unit;
       entry_epoch_q      <= scope_ctx_entry.epoch;
     end
   end
@@ -202,17 +205,17 @@ module sj_ctx_intake
     if (state_q == IntakeCompare) begin
       range_bad_cmp_q     <= 32'(desc_q.ctx) >= NumCtx;
       zero_cmp_q          <= desc_q.bytes == '0;
-      ns_bad_cmp_q        <= (32'(desc_q.ns) >= NumNs) || !entry_enable_q;
-      block_bad_cmp_q     <= {1'b0, desc_q.block, 4'b0000} >= entry_unit_bytes_q;
+      ns_bad_cmp_q        <= (32'(desc_q.ns) >= NumNs) || !scope_ctx_entry.enable;
+      block_bad_cmp_q     <= {1'b0, desc_q.block, 4'b0000} >= scope_ctx_entry.unit_bytes;
       unaligned_cmp_q     <= desc_q.bytes[3:0] != '0;
-      tailed_cmp_q        <= entry_unit_bytes_q[3:0] != '0;
-      below_low_cmp_q     <= desc_q.unit[HalfW-1:0] < entry_first_q[HalfW-1:0];
-      below_high_cmp_q    <= desc_q.unit[UnitW-1:HalfW] < entry_first_q[UnitW-1:HalfW];
-      first_high_eq_cmp_q <= desc_q.unit[UnitW-1:HalfW] == entry_first_q[UnitW-1:HalfW];
-      above_low_cmp_q     <= desc_q.unit[HalfW-1:0] > entry_last_q[HalfW-1:0];
-      above_high_cmp_q    <= desc_q.unit[UnitW-1:HalfW] > entry_last_q[UnitW-1:HalfW];
-      last_high_eq_cmp_q  <= desc_q.unit[UnitW-1:HalfW] == entry_last_q[UnitW-1:HalfW];
-      unit_left_cmp_q     <= entry_unit_bytes_q - {desc_q.block, 4'b0000};
+      tailed_cmp_q        <= entry_tailed;
+      below_low_cmp_q     <= desc_q.unit[HalfW-1:0] < entry_first[HalfW-1:0];
+      below_high_cmp_q    <= desc_q.unit[UnitW-1:HalfW] < entry_first[UnitW-1:HalfW];
+      first_high_eq_cmp_q <= desc_q.unit[UnitW-1:HalfW] == entry_first[UnitW-1:HalfW];
+      above_low_cmp_q     <= desc_q.unit[HalfW-1:0] > entry_last[HalfW-1:0];
+      above_high_cmp_q    <= desc_q.unit[UnitW-1:HalfW] > entry_last[UnitW-1:HalfW];
+      last_high_eq_cmp_q  <= desc_q.unit[UnitW-1:HalfW] == entry_last[UnitW-1:HalfW];
+      unit_left_cmp_q     <= scope_ctx_entry.unit_bytes - {desc_q.block, 4'b0000};
     end
   end
 
@@ -226,8 +229,8 @@ module sj_ctx_intake
       bytes_less_q <= desc_q.bytes - 1'b1;
     end
     if (state_q == IntakeCompare) begin
-      unit_last_q <= entry_unit_bytes_q - 1'b1;
-      held_last_q <= {entry_unit_bytes_q[UnitBytesW-1:4], 4'b0000} - 1'b1;
+      unit_last_q <= scope_ctx_entry.unit_bytes - 1'b1;
+      held_last_q <= {scope_ctx_entry.unit_bytes[UnitBytesW-1:4], 4'b0000} - 1'b1;
       end_q  <= EndW'({desc_q.block, 4'b0000}) + EndW'(bytes_less_q);
       rem_q  <= '0;
       step_q <= StepW'(EndW - 1);

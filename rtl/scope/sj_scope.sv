@@ -125,10 +125,26 @@ module sj_scope
     end
   end
 
-  // Lookups
+  // Lookups answer one cycle after the namespace. The register keeps these
+  // ports off any port-to-port path, which the half-cycle port budgets of
+  // the layout cannot meet. Reset to zero reads as disabled.
+  ns_entry_t reg_entry_q;
+  ns_entry_t ctx_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_entry_q <= '0;
+      ctx_entry_q <= '0;
+    end else begin
+      reg_entry_q <= entry_at(reg_scope_ns);
+      ctx_entry_q <= entry_at(ctx_scope_ns);
+    end
+  end
+
+  assign scope_reg_entry = reg_entry_q;
+  assign scope_ctx_entry = ctx_entry_q;
+
   always_comb begin
-    scope_reg_entry = entry_at(reg_scope_ns);
-    scope_ctx_entry = entry_at(ctx_scope_ns);
     for (int ns = 0; ns < NumNs; ns++) begin
       scope_seq_enable[ns] = table_q[ns].enable;
       scope_seq_epoch[ns]  = table_q[ns].epoch;

@@ -280,6 +280,7 @@ class Bench {
   unsigned status_sel_q_ = 0;
   unsigned num_ns_ = 0;
   NsEntry table_[32];
+  NsEntry lookup_;
   std::unique_ptr<Model> model_;
   std::vector<CtxState> ctx_;
   const Phase* ph_ = nullptr;
@@ -563,6 +564,8 @@ class Bench {
     dut_->rst_n = 1;
     dut_->eval();
     dut_->rst_n = 0;
+    lookup_ = NsEntry();
+    write_entry(lookup_);
     dut_->eval();
     for (int i = 0; i < cycles; i++) {
       dut_->clk = 0;
@@ -1268,17 +1271,18 @@ class Bench {
     drive();
     dut_->clk = 0;
     dut_->eval();
-    write_entry(dut_->ctx_scope_ns);
+    write_entry(lookup_);
     dut_->eval();
     sample();
+    // The resolver registers the entry of the namespace shown in this cycle
+    lookup_ = table_[dut_->ctx_scope_ns & 31];
     dut_->clk = 1;
     dut_->eval();
     cycle_++;
     if (cycle_ - last_progress_ > 5000) fail("no progress for 5000 cycles");
   }
 
-  void write_entry(unsigned ns) {
-    const NsEntry& e = table_[ns & 31];
+  void write_entry(const NsEntry& e) {
     uint32_t* w = dut_->scope_ctx_entry.data();
     put(w, kEntry, 0, 0, e.enable);
     put(w, kEntry, 0, 1, e.rotate);

@@ -191,6 +191,8 @@ class Bench {
     expected_.clear();
     pending_valid_ = false;
     last_result_ = scope::kCommitNone;
+    reg_lookup_ = Entry{};
+    ctx_lookup_ = Entry{};
     idle_inputs();
   }
 
@@ -198,8 +200,10 @@ class Bench {
     if (*port_.busy || *port_.done || *port_.rsp_valid || *port_.result != scope::kCommitNone) {
       fail("%s: outputs active in reset", name_);
     }
-    check_entry("register lookup in reset", *port_.cmd_ns, *port_.reg_flags, *port_.reg_unit_bytes,
+    check_entry("register lookup in reset", Entry{}, *port_.cmd_ns, *port_.reg_flags, *port_.reg_unit_bytes,
                 *port_.reg_first, *port_.reg_last, *port_.reg_epoch);
+    check_entry("intake lookup in reset", Entry{}, *port_.ctx_ns, *port_.ctx_flags, *port_.ctx_unit_bytes,
+                *port_.ctx_first, *port_.ctx_last, *port_.ctx_epoch);
     if (port_.seq_enable() != 0) fail("%s: namespace enabled in reset", name_);
   }
 
@@ -294,11 +298,19 @@ class Bench {
       fail("%s: busy without a command (cycle %llu)", name_, ull(cycle));
     }
 
-    // Lookups
-    check_entry("register lookup", *port_.cmd_ns, *port_.reg_flags, *port_.reg_unit_bytes, *port_.reg_first,
-                *port_.reg_last, *port_.reg_epoch);
-    check_entry("intake lookup", *port_.ctx_ns, *port_.ctx_flags, *port_.ctx_unit_bytes, *port_.ctx_first,
-                *port_.ctx_last, *port_.ctx_epoch);
+    // Lookups answer a cycle late, with the table as it was in the cycle
+    // the namespace was presented
+    check_entry("register lookup", reg_lookup_, reg_lookup_ns_, *port_.reg_flags, *port_.reg_unit_bytes,
+                *port_.reg_first, *port_.reg_last, *port_.reg_epoch);
+    check_entry("intake lookup", ctx_lookup_, ctx_lookup_ns_, *port_.ctx_flags, *port_.ctx_unit_bytes,
+                *port_.ctx_first, *port_.ctx_last, *port_.ctx_epoch);
+    if (*port_.done && pending_.expected == scope::kCommitOk && pending_.ns == ctx_lookup_ns_) {
+      ++lookups_at_write_;
+    }
+    reg_lookup_ns_ = *port_.cmd_ns;
+    ctx_lookup_ns_ = *port_.ctx_ns;
+    reg_lookup_ = model_.entry(reg_lookup_ns_);
+    ctx_lookup_ = model_.entry(ctx_lookup_ns_);
     uint32_t enables = port_.seq_enable();
     for (int ns = 0; ns < model_.num_ns(); ++ns) {
       Entry e = model_.entry(ns);
@@ -339,6 +351,7 @@ class Bench {
   bool command_pending() const { return pending_valid_; }
   bool requests_pending() const { return !expected_.empty(); }
   uint64_t ignored() const { return ignored_; }
+  uint64_t lookups_at_write() const { return lookups_at_write_; }
 
   // Run one command to its end and return the result
   int command(bool disable, int ns, const Stage& s) {
@@ -461,9 +474,8 @@ class Bench {
     *port_.stage_last = s.last;
   }
 
-  void check_entry(const char* what, int ns, uint32_t flags, uint32_t unit_bytes, uint64_t first, uint64_t last,
-                   uint32_t epoch) {
-    Entry e = model_.entry(ns);
+  void check_entry(const char* what, const Entry& e, int ns, uint32_t flags, uint32_t unit_bytes, uint64_t first,
+                   uint64_t last, uint32_t epoch) {
     uint32_t want = (uint32_t(e.enable) << 31) | (e.stage.shift << 24) | (e.stage.modulus_m1 << 16) |
                     (e.stage.base << 8) | (uint32_t(e.stage.limit44) << 1) | uint32_t(e.stage.rotate);
     if (flags != want || unit_bytes != e.stage.unit_bytes || first != e.stage.first || last != e.stage.last ||
@@ -488,6 +500,11 @@ class Bench {
   uint64_t max_latency_ = 0;
   uint64_t min_latency_ = ~uint64_t(0);
   uint64_t ignored_ = 0;
+  Entry reg_lookup_{};
+  Entry ctx_lookup_{};
+  int reg_lookup_ns_ = 0;
+  int ctx_lookup_ns_ = 0;
+  uint64_t lookups_at_write_ = 0;
 };
 
 void Sim::tick() {
@@ -855,6 +872,9 @@ int main(int argc, char** argv) {
     for (int r = 1; r < 8; ++r) std::printf(" %s %d", commit_name(r), b->results(r));
     std::printf("\n%s: resolutions ok %d, disabled %d, epoch %d, scope %d\n", b->name(), b->codes(0), b->codes(1),
                 b->codes(12), b->codes(11));
+    std::printf("%s: %llu intake lookups in the cycle of their entry's write\n", b->name(),
+                static_cast<unsigned long long>(b->lookups_at_write()));
+    if (b->lookups_at_write() < 5) fail("%s: too few intake lookups met a table write", b->name());
     for (int r = 1; r < 8; ++r) {
       if (r == scope::kCommitIndex && b->model().num_ns() == 32) continue;
       if (b->results(r) < 20) fail("%s: only %d commits gave %s", b->name(), b->results(r), commit_name(r));
