@@ -497,7 +497,10 @@ module sj_planner
       .count    (seg_count)
   );
 
-  sj_fifo #(
+  // The egress header leaves entry 0 of a head FIFO with no read multiplexer
+  // behind it, because the large layout missed timing on ctx_eg_hdr after
+  // the clock tree.
+  sj_head_fifo #(
       .Width(EgHdrW),
       .Depth(2)
   ) u_eg_queue (
