@@ -281,7 +281,9 @@ Egress chunk header (``ctx_eg_hdr``)
    The planner sends one ``eg_hdr_t`` for every chunk whose egress byte count
    is nonzero, before that chunk's first segment. Egress takes the next
    header when it starts a chunk and expects pieces whose bytes add up to
-   ``bytes``, the last one tagged ``chunk_last``.
+   ``bytes``, the last one tagged ``chunk_last``. The planner keeps these
+   headers in a two-entry ``sj_head_fifo``, so ``ctx_eg_hdr`` comes straight
+   from the flops of entry 0 with no read multiplexer in front of the port.
 
 Context free (``eg_ctx_free``)
    Egress pulses this with the context when the last beat of a chunk with
@@ -408,7 +410,12 @@ Context table and planners
 
 Descriptor intake (``sj_ctx_intake``) copies a waiting descriptor into a
 register, reads its namespace entry and runs the checks over three cycles,
-with the 64-bit range compares split into 32-bit halves. For a unit size
+with the 64-bit range compares split into 32-bit halves. The namespace goes
+to the scope resolver in the cycle after the copy, and the resolver answers
+from a register in the next cycle. The compare stage works on that answer
+straight from the port and keeps only the unit size and epoch for the later
+stages, so every check of one descriptor sees the same sample of the entry
+and the lookup costs no extra cycle. For a unit size
 that is not a multiple of 16 it works out ``(16 * j + bytes - 1) mod u``
 with a restoring remainder, one 26-bit compare-subtract a cycle over the 33
 dividend bits, plus one cycle for the end compares, so such a descriptor
@@ -480,6 +487,26 @@ request cycle and compares ``N`` with the range in 32-bit halves. It reduces
 ``N mod m`` with a tree of modular adders over the constants ``2^k mod m``,
 two levels per stage, and takes the linear slot from the low byte of the two
 key indices.
+
+The two table lookups, one for the register file (``reg_scope_ns`` to
+``scope_reg_entry``) and one for descriptor intake (``ctx_scope_ns`` to
+``scope_ctx_entry``), are registered in the resolver and reset to zero,
+which reads as a disabled entry. Without the register each would be a path
+from an input port to an output port of ``sj_scope``, and the half-cycle
+port budgets of the unit's layout leave no time for that. An answer
+therefore shows the table of the cycle in which the namespace was
+presented, before any write at the end of that cycle. A commit or disable
+that writes the table at the end of the lookup cycle is caught later by the enable and epoch checks at every unit,
+which is what the specification asks of a change that completes after the
+checks start.
+
+The register file reads ``NS_STATE`` from ``scope_reg_entry``, which
+follows ``NS_SEL`` one cycle late. Software cannot see the lag. A write to
+``NS_SEL`` lands at the end of its second access cycle, and the next access
+is decoded two cycles after that, when the register already holds the entry
+of the new namespace. In the same way a commit or disable clears
+``NS_CMD`` busy in the cycle its write reaches the table, and any later read
+of ``NS_STATE`` is decoded at least three cycles on.
 
 Tweak generator
 ~~~~~~~~~~~~~~~
