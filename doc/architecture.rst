@@ -180,9 +180,10 @@ Piece group (``ing_seq_*``)
 
 Tweak request (``ctx_twk_req``)
    Three requesters (encrypt planner, decrypt planner, descriptor intake)
-   send ``tweak_req_t``. A handshake reserves the result's place: in the
-   requester's tweak queue for a planner, in the first-tweak queue for
-   intake. The planner queues a unit's tweak request in the cycle it queues
+   send ``tweak_req_t``. The handshake puts the request into a one-entry skid
+   in the tweak generator, and the port's ready is that skid's empty flag.
+   The grant reserves the result's place: in the requester's tweak queue for
+   a planner, in the first-tweak queue for intake. The planner queues a unit's tweak request in the cycle it queues
    that unit's ``tq_pop`` segment. The request reaches the port from a skid
    buffer, and the segment leaves no earlier than the cycle after the
    request's handshake. Results keep request order.
@@ -197,8 +198,9 @@ Tweak record initialisation (``twk_seq_init``)
    The first tweak of every accepted descriptor, including a failed one, is
    written into the tweak record of the descriptor's direction through this
    port. The tweak generator pulses ``twk_ctx_setup_done`` with the context
-   in the cycle the write is accepted, which clears the context's
-   setup-pending bit.
+   in the cycle after the write is accepted, which clears the context's
+   setup-pending bit. A first tweak that failed on its scope or slot reports
+   on ``twk_reg_err`` in that same cycle.
 
 Key read (``*_km_*``)
    The reader presents the slot and a read strobe in cycle ``t``; in cycle
@@ -221,8 +223,8 @@ Alpha jump (``twk_jump_*``, ``jump_twk_*``)
    context, slot, generation, key size, namespace and epoch), and is taken
    when ``jump_twk_ready`` is high, which is only while the jump is idle. The
    product comes back on ``jump_twk_*`` with its tag and stays until
-   ``twk_jump_ready``, the ready of the tweak record port of the tag's
-   direction. The jump is instantiated in ``sj_top`` rather than in the
+   ``twk_jump_ready``, which is high while the generator's record skid has
+   room. The jump is instantiated in ``sj_top`` rather than in the
    generator, so that the generator stays under the cell count of one layout
    run.
 
@@ -486,18 +488,29 @@ Tweak generator
 
 The generator grants one of its three requesters per cycle in round robin,
 only when the destination queue has an unreserved entry, so the pipeline
-never stalls and results keep grant order. A granted request goes through
-the resolver, the K_T read and one encryption in the write lane (or in its
-own lane in the large build), and reaches the head of its queue 36 cycles
-after the grant. First tweaks wait in a four-entry queue. A head with ``j``
+never stalls and results keep grant order. Each requester comes in through a
+one-entry skid (``sj_ready_skid``). While the skid is empty a request goes
+straight to the arbiter, so a request that finds room is granted in the
+cycle of its handshake, and one that does not waits in the skid. A granted
+request goes through the resolver, a register on the resolver's response,
+the K_T read and one encryption in the write lane (or in its own lane in the
+large build), and reaches the head of its queue 37 cycles after the grant.
+We register the resolver's response because the generator and the resolver
+are laid out apart, and a path from the resolver's output straight to the
+key manager's read port would have to cross both units in one cycle.
+First tweaks wait in a four-entry queue. A head with ``j``
 above 0 goes through the jump (``sj_tweak_jump``, beside the generator in
 ``sj_top``), which multiplies by ``alpha^(2^k)`` for each set bit ``k`` of
 ``j`` from a generated table of 20 constants, using a digit-serial GF(2^128)
 multiplier that takes 32 bits a cycle (``sj_gf128_mul``). A jump takes
 ``3 + 5 * popcount(j)`` cycles, at most 103, and ``j = 0`` skips it. The
-record write pulses setup done. A first tweak that failed on its scope or
-slot reports its code here, because the sequencer finds the record already
-failed.
+jump's product, or a head that skips the jump, enters a two-entry record
+skid (``sj_skid``) that drives the record port from flops. Setup done
+follows the record write by one cycle, so a start at ``j = 2^20 - 1`` on an
+idle generator sets up 142 cycles after its grant (37 to the queue head, 103
+in the jump and 2 through the skid and the setup register). A first tweak
+that failed on its scope or slot reports its code in the same cycle as its
+setup done, because the sequencer finds the record already failed.
 
 XTS lane sequencer
 ~~~~~~~~~~~~~~~~~~

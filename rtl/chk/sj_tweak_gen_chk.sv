@@ -11,7 +11,15 @@ module sj_tweak_gen_chk
     input logic       [            2:0]                  ctx_twk_req_valid,
     input logic       [            2:0]                  twk_ctx_req_ready,
     input tweak_req_t [            2:0]                  ctx_twk_req,
+    input logic       [            2:0]                  req_valid,
+    input tweak_req_t [            2:0]                  req,
+    input logic       [            2:0]                  grant,
     input logic                                          scope_twk_valid,
+    input scope_rsp_t                                    scope_twk_rsp,
+    input logic                                          twk_km_rd,
+    input logic       [      SlotW-1:0]                  twk_km_slot,
+    input logic                                          scope_wait_valid,
+    input logic                                          scope_wait_prefail,
     input logic                                          wait_valid,
     input logic                                          wait_prefail,
     input logic       [            2:0][   ReserveW-1:0] reserve_q,
@@ -33,6 +41,10 @@ module sj_tweak_gen_chk
     input tweak_rec_t                                    twk_seq_init_rec,
     input logic                                          twk_ctx_setup_done,
     input logic       [       CtxW-1:0]                  twk_ctx_setup_ctx,
+    input logic                                          twk_reg_err_valid,
+    input err_rpt_t                                      twk_reg_err,
+    input logic                                          record_write,
+    input logic       [   ErrCodeW-1:0]                  record_code,
     input logic                                          first_valid,
     input logic                                          first_pop,
     input logic                                          block_valid,
@@ -40,7 +52,8 @@ module sj_tweak_gen_chk
     input logic       [FirstCountW-1:0]                  block_count,
     input logic                                          head_direct,
     input logic                                          jump_in_ready,
-    input logic                                          jump_out_valid
+    input logic                                          jump_out_valid,
+    input logic                                          record_in_ready
 );
 
   localparam int RingDepth = 32;
@@ -48,12 +61,21 @@ module sj_tweak_gen_chk
   localparam int TagW = 2 + CtxW + UnitW;
 
   // Requester contract
+  for (genvar requester = 0; requester < 3; requester++) begin : g_requester
+    request_held_until_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_twk_req_valid[requester] && !twk_ctx_req_ready[requester] |=>
+        ctx_twk_req_valid[requester] && $stable(
+        ctx_twk_req[requester]
+    ));
+  end
+
+  // Grant over the request skids
   one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(twk_ctx_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
   grant_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (twk_ctx_req_ready & ~ctx_twk_req_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req_valid) == '0);
 
   encrypt_planner_units :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,13 +112,53 @@ module sj_tweak_gen_chk
   first_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) first_push |-> first_in_ready);
 
-  setup_done_with_write :
+  write_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
-    twk_ctx_setup_done == ((twk_seq_init_valid & seq_twk_init_ready) != '0));
+    record_write == ((twk_seq_init_valid & seq_twk_init_ready) != '0));
+
+  // Last cycle's write and resolver response
+  logic                written_q;
+  logic [    CtxW-1:0] written_ctx_q;
+  logic                report_q;
+  logic [ErrCodeW-1:0] report_code_q;
+  logic                read_q;
+  logic [   SlotW-1:0] read_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+      report_q  <= 1'b0;
+      read_q    <= 1'b0;
+    end else begin
+      written_q <= record_write;
+      report_q  <= record_write && twk_seq_init_rec.failed && (record_code != ErrNone);
+      read_q    <= scope_twk_valid && !scope_twk_rsp.fail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_ctx_q <= twk_seq_init_ctx;
+    report_code_q <= record_code;
+    read_slot_q   <= scope_twk_rsp.slot;
+  end
+
+  setup_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_ctx_setup_done == written_q);
+
+  setup_ctx_is_record_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    twk_ctx_setup_done |-> twk_ctx_setup_ctx == written_ctx_q);
+
+  error_report_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_reg_err_valid == report_q);
+
+  error_report_names_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    twk_reg_err_valid |-> twk_reg_err.ctx == written_ctx_q && twk_reg_err.code == report_code_q);
 
   // Starting blocks and the jump
   block_queue_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) twk_ctx_req_ready[2] |-> block_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) grant[2] |-> block_in_ready);
 
   block_queue_follows_first_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,9 +175,9 @@ module sj_tweak_gen_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     twk_seq_init_valid != '0 && twk_seq_init_rec.failed |-> twk_seq_init_rec.tweak == '0);
 
-  setup_ctx_is_record_ctx :
+  jump_product_waits_for_skid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    twk_ctx_setup_done |-> twk_ctx_setup_ctx == twk_seq_init_ctx);
+    jump_out_valid && !record_in_ready |=> jump_out_valid);
 
   first_pop_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) first_pop |-> first_valid);
@@ -123,7 +185,16 @@ module sj_tweak_gen_chk
   // Pipeline timing
   scope_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scope_twk_valid == (wait_valid && !wait_prefail));
+    scope_twk_valid == (scope_wait_valid && !scope_wait_prefail));
+
+  key_read_after_scope :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_km_rd == read_q);
+
+  key_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_km_rd |-> twk_km_slot == read_slot_q);
+
+  key_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) twk_km_rd |-> wait_valid && !wait_prefail);
 
   lane_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,8 +209,8 @@ module sj_tweak_gen_chk
   always_comb begin
     grant_tag = '0;
     for (int requester = 0; requester < 3; requester++) begin
-      if (twk_ctx_req_ready[requester]) begin
-        grant_tag = {2'(requester), ctx_twk_req[requester].ctx, ctx_twk_req[requester].unit};
+      if (grant[requester]) begin
+        grant_tag = {2'(requester), req[requester].ctx, req[requester].unit};
       end
     end
   end
@@ -149,7 +220,7 @@ module sj_tweak_gen_chk
       ring_wr_q <= '0;
       ring_rd_q <= '0;
     end else begin
-      if (twk_ctx_req_ready != '0) begin
+      if (grant != '0) begin
         ring_wr_q <= ring_wr_q + 1'b1;
       end
       if (out_valid) begin
@@ -159,7 +230,7 @@ module sj_tweak_gen_chk
   end
 
   always_ff @(posedge clk) begin
-    if (twk_ctx_req_ready != '0) begin
+    if (grant != '0) begin
       ring_q[ring_wr_q] <= grant_tag;
     end
   end
@@ -187,26 +258,24 @@ module sj_tweak_gen_chk
       first_ring_wr_q <= '0;
       first_ring_rd_q <= '0;
     end else begin
-      if (twk_ctx_req_ready[2]) begin
+      if (grant[2]) begin
         first_ring_wr_q <= first_ring_wr_q + 1'b1;
       end
-      if (twk_ctx_setup_done) begin
+      if (record_write) begin
         first_ring_rd_q <= first_ring_rd_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (twk_ctx_req_ready[2]) begin
-      first_ring_q[first_ring_wr_q] <= {
-        ctx_twk_req[2].ctx, ctx_twk_req[2].ns, ctx_twk_req[2].epoch
-      };
+    if (grant[2]) begin
+      first_ring_q[first_ring_wr_q] <= {req[2].ctx, req[2].ns, req[2].epoch};
     end
   end
 
   record_in_request_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    twk_ctx_setup_done |-> first_ring_q[first_ring_rd_q] ==
+    record_write |-> first_ring_q[first_ring_rd_q] ==
       {twk_seq_init_ctx, twk_seq_init_rec.ns, twk_seq_init_rec.epoch});
 
   first_in_flight_bound :
@@ -221,7 +290,15 @@ bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
     .ctx_twk_req_valid (ctx_twk_req_valid),
     .twk_ctx_req_ready (twk_ctx_req_ready),
     .ctx_twk_req       (ctx_twk_req),
+    .req_valid         (req_valid),
+    .req               (req),
+    .grant             (grant),
     .scope_twk_valid   (scope_twk_valid),
+    .scope_twk_rsp     (scope_twk_rsp),
+    .twk_km_rd         (twk_km_rd),
+    .twk_km_slot       (twk_km_slot),
+    .scope_wait_valid  (wait_valid_q[ScopeLatency-1]),
+    .scope_wait_prefail(wait_job_q[ScopeLatency-1].prefail),
     .wait_valid        (wait_valid),
     .wait_prefail      (wait_job.prefail),
     .reserve_q         (reserve_q),
@@ -243,6 +320,10 @@ bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
     .twk_seq_init_rec  (twk_seq_init_rec),
     .twk_ctx_setup_done(twk_ctx_setup_done),
     .twk_ctx_setup_ctx (twk_ctx_setup_ctx),
+    .twk_reg_err_valid (twk_reg_err_valid),
+    .twk_reg_err       (twk_reg_err),
+    .record_write      (record_write),
+    .record_code       (record.code),
     .first_valid       (first_valid),
     .first_pop         (first_pop),
     .block_valid       (block_valid),
@@ -250,5 +331,6 @@ bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
     .block_count       (block_count),
     .head_direct       (head_direct),
     .jump_in_ready     (jump_in_ready),
-    .jump_out_valid    (jump_out_valid)
+    .jump_out_valid    (jump_out_valid),
+    .record_in_ready   (record_in_ready)
 );

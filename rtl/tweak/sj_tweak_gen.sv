@@ -128,12 +128,33 @@ module sj_tweak_gen
     return (requester == int'(ReqFirst)) ? ReserveW'(FirstTweakDepth) : ReserveW'(TweakQueueDepth);
   endfunction
 
+  // Request skids. Every requester lands in a one-entry skid, so the port
+  // ready is the skid's empty flag and never waits for the arbiter. An empty
+  // skid passes its request straight to the arbiter, which costs no cycle.
+  logic       [NumReq-1:0] req_valid;
+  tweak_req_t [NumReq-1:0] req;
+  logic       [NumReq-1:0] grant;
+
+  for (genvar requester = 0; requester < NumReq; requester++) begin : g_request
+    sj_ready_skid #(
+        .Width($bits(tweak_req_t))
+    ) u_request_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (ctx_twk_req_valid[requester]),
+        .in_ready (twk_ctx_req_ready[requester]),
+        .in_data  (ctx_twk_req[requester]),
+        .out_valid(req_valid[requester]),
+        .out_ready(grant[requester]),
+        .out_data (req[requester])
+    );
+  end
+
   // Grant
 
   logic [NumReq-1:0][ReserveW-1:0] reserve_q;
   logic [NumReq-1:0]               room;
   logic [NumReq-1:0]               eligible;
-  logic [NumReq-1:0]               grant;
   logic [NumReq-1:0]               release_entry;
   logic [  ReqW-1:0]               priority_q;
   logic [  ReqW-1:0]               grant_index;
@@ -143,7 +164,7 @@ module sj_tweak_gen
     for (int requester = 0; requester < NumReq; requester++) begin
       room[requester] = reserve_q[requester] < depth_of(requester);
     end
-    eligible = ctx_twk_req_valid & room;
+    eligible = req_valid & room;
 
     // Round robin, starting from the requester after the last grant
     grant = '0;
@@ -159,8 +180,6 @@ module sj_tweak_gen
       end
     end
   end
-
-  assign twk_ctx_req_ready = grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +204,7 @@ module sj_tweak_gen
   job_t job_q;
   tweak_req_t granted_req;
 
-  assign granted_req = ctx_twk_req[grant_index];
+  assign granted_req = req[grant_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,29 +232,55 @@ module sj_tweak_gen
   assign twk_scope_req.epoch = job_q.epoch;
   assign twk_scope_req.unit = job_q.unit;
 
-  // Jobs wait beside the resolver
-  logic [ScopeLatency-1:0] wait_valid_q;
-  job_t                    wait_job_q   [ScopeLatency];
-  logic                    wait_valid;
-  job_t                    wait_job;
+  // Jobs wait beside the resolver and its response register
+  localparam int WaitDepth = ScopeLatency + 1;
+
+  logic [WaitDepth-1:0] wait_valid_q;
+  job_t                 wait_job_q   [WaitDepth];
+  logic                 wait_valid;
+  job_t                 wait_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_valid_q <= '0;
     end else begin
-      wait_valid_q <= {wait_valid_q[ScopeLatency-2:0], job_valid_q};
+      wait_valid_q <= {wait_valid_q[WaitDepth-2:0], job_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     wait_job_q[0] <= job_q;
-    for (int stage = 1; stage < ScopeLatency; stage++) begin
+    for (int stage = 1; stage < WaitDepth; stage++) begin
       wait_job_q[stage] <= wait_job_q[stage-1];
     end
   end
 
-  assign wait_valid = wait_valid_q[ScopeLatency-1];
-  assign wait_job   = wait_job_q[ScopeLatency-1];
+  assign wait_valid = wait_valid_q[WaitDepth-1];
+  assign wait_job   = wait_job_q[WaitDepth-1];
+
+  // Scope response register. We register the response before it becomes the
+  // K_T read, because every unit is laid out with half a cycle at each port
+  // and a path from port to port through logic would have no time left.
+  logic                scope_valid_q;
+  logic                scope_fail_q;
+  logic [ErrCodeW-1:0] scope_code_q;
+  logic [   SlotW-1:0] scope_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scope_valid_q <= 1'b0;
+    end else begin
+      scope_valid_q <= scope_twk_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scope_twk_valid) begin
+      scope_fail_q <= scope_twk_rsp.fail;
+      scope_code_q <= scope_twk_rsp.code;
+      scope_slot_q <= scope_twk_rsp.slot;
+    end
+  end
 
   // K_T read
 
@@ -251,8 +296,8 @@ module sj_tweak_gen
   logic                   key_cipher;
   result_t                key_result;
 
-  assign twk_km_rd   = scope_twk_valid && !scope_twk_rsp.fail;
-  assign twk_km_slot = scope_twk_rsp.slot;
+  assign twk_km_rd   = scope_valid_q && !scope_fail_q;
+  assign twk_km_slot = scope_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,9 +311,9 @@ module sj_tweak_gen
 
   always_ff @(posedge clk) begin
     key_job_q <= wait_job;
-    key_scope_fail_q <= scope_twk_valid && scope_twk_rsp.fail;
-    key_scope_code_q <= scope_twk_rsp.code;
-    key_slot_q <= scope_twk_valid ? scope_twk_rsp.slot : '0;
+    key_scope_fail_q <= scope_valid_q && scope_fail_q;
+    key_scope_code_q <= scope_code_q;
+    key_slot_q <= scope_valid_q ? scope_slot_q : '0;
   end
 
   always_comb begin
@@ -449,7 +494,7 @@ module sj_tweak_gen
       .rst_n    (rst_n),
       .in_valid (grant[ReqFirst]),
       .in_ready (block_in_ready),
-      .in_data  (ctx_twk_req[ReqFirst].block),
+      .in_data  (req[ReqFirst].block),
       .out_valid(block_valid),
       .out_ready(first_pop),
       .out_data (block_head),
@@ -458,19 +503,22 @@ module sj_tweak_gen
 
   // Alpha jump. Failed entries and starts at block 0 go straight to the
   // record, but only while the jump is idle, so records keep request order.
-  logic                   head_jump;
-  logic                   head_direct;
-  logic                   jump_in_valid;
-  logic                   jump_in_ready;
-  jump_tag_t              jump_in_tag;
-  logic                   jump_out_valid;
-  logic                   jump_out_ready;
-  logic      [BlockW-1:0] jump_out_tweak;
-  jump_tag_t              jump_out_tag;
+  logic                    head_jump;
+  logic                    head_direct;
+  logic                    jump_in_valid;
+  logic                    jump_in_ready;
+  jump_tag_t               jump_in_tag;
+  logic                    jump_out_valid;
+  logic                    jump_out_ready;
+  logic       [BlockW-1:0] jump_out_tweak;
+  jump_tag_t               jump_out_tag;
+  logic                    record_in_valid;
+  logic                    record_in_ready;
+  first_ent_t              record_in;
 
   assign head_jump = !first_head.rec.failed && (block_head != '0);
   assign jump_in_valid = first_valid && head_jump;
-  assign head_direct = first_valid && !head_jump && jump_in_ready;
+  assign head_direct = first_valid && !head_jump && jump_in_ready && record_in_ready;
 
   always_comb begin
     jump_in_tag.dir    = first_head.dir;
@@ -496,38 +544,92 @@ module sj_tweak_gen
   assign jump_out_tweak = jump_twk_tweak;
   assign jump_out_tag   = jump_tag_t'(jump_twk_tag);
 
-  // First tweak into the tweak record of its direction
-  dir_e                  record_dir;
-  logic                  record_valid;
-  logic                  record_write;
-  logic       [CtxW-1:0] record_ctx;
-  tweak_rec_t            record;
-
+  // Record source, the jump's product or the queue head
   always_comb begin
     if (jump_out_valid) begin
-      record_dir    = jump_out_tag.dir;
-      record_ctx    = jump_out_tag.ctx;
-      record.tweak  = jump_out_tweak;
-      record.slot   = jump_out_tag.slot;
-      record.gen    = jump_out_tag.gen;
-      record.key256 = jump_out_tag.key256;
-      record.failed = 1'b0;
-      record.ns     = jump_out_tag.ns;
-      record.epoch  = jump_out_tag.epoch;
+      record_in.dir        = jump_out_tag.dir;
+      record_in.ctx        = jump_out_tag.ctx;
+      record_in.code       = ErrNone;
+      record_in.rec.tweak  = jump_out_tweak;
+      record_in.rec.slot   = jump_out_tag.slot;
+      record_in.rec.gen    = jump_out_tag.gen;
+      record_in.rec.key256 = jump_out_tag.key256;
+      record_in.rec.failed = 1'b0;
+      record_in.rec.ns     = jump_out_tag.ns;
+      record_in.rec.epoch  = jump_out_tag.epoch;
     end else begin
-      record_dir = first_head.dir;
-      record_ctx = first_head.ctx;
-      record     = first_head.rec;
+      record_in = first_head;
     end
 
-    record_valid = jump_out_valid || head_direct;
-    record_write = record_valid && seq_twk_init_ready[record_dir];
-    twk_seq_init_valid = '0;
-    twk_seq_init_valid[record_dir] = record_valid;
-    jump_out_ready = seq_twk_init_ready[jump_out_tag.dir];
-    first_pop = (jump_in_valid && jump_in_ready) ||
-                (head_direct && seq_twk_init_ready[first_head.dir]);
+    record_in_valid = jump_out_valid || head_direct;
+    jump_out_ready = record_in_ready;
+    first_pop = (jump_in_valid && jump_in_ready) || head_direct;
   end
+
+  // Record skid. The record port, the setup done and the error report all
+  // leave from flops, and the jump's ready is the skid's free flag, so
+  // neither the jump's result nor the sequencer's ready reaches a port.
+  logic       record_valid;
+  logic       record_write;
+  first_ent_t record;
+
+  sj_skid #(
+      .Width($bits(first_ent_t))
+  ) u_record_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (record_in_valid),
+      .in_ready (record_in_ready),
+      .in_data  (record_in),
+      .out_valid(record_valid),
+      .out_ready(seq_twk_init_ready[record.dir]),
+      .out_data (record)
+  );
+
+  // First tweak into the tweak record of its direction
+  always_comb begin
+    twk_seq_init_valid = '0;
+    twk_seq_init_valid[record.dir] = record_valid;
+    record_write = record_valid && seq_twk_init_ready[record.dir];
+  end
+
+  assign twk_seq_init_ctx = record.ctx;
+  assign twk_seq_init_rec = record.rec;
+
+  // The reservation covers a first tweak until its record is written
+  assign release_entry[ReqFirst] = record_write;
+
+  // Setup done and the error report follow the write by one cycle. A first
+  // tweak that failed on its scope or slot reports here, because the
+  // sequencer finds its record already failed and reports nothing. Failures
+  // from intake carry no code and were reported there.
+  logic                setup_done_q;
+  logic [    CtxW-1:0] setup_ctx_q;
+  logic                err_valid_q;
+  logic [ErrCodeW-1:0] err_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_done_q <= 1'b0;
+      err_valid_q  <= 1'b0;
+    end else begin
+      setup_done_q <= record_write;
+      err_valid_q  <= record_write && record.rec.failed && (record.code != ErrNone);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_write) begin
+      setup_ctx_q <= record.ctx;
+      err_code_q  <= record.code;
+    end
+  end
+
+  assign twk_ctx_setup_done = setup_done_q;
+  assign twk_ctx_setup_ctx = setup_ctx_q;
+  assign twk_reg_err_valid = err_valid_q;
+  assign twk_reg_err.ctx = setup_ctx_q;
+  assign twk_reg_err.code = err_code_q;
 
   // Only the checker reads these. The requester already names the queue,
   // the reservation keeps every queue from overflowing, and a lane result
@@ -545,20 +647,5 @@ module sj_tweak_gen
     block_in_ready,
     block_count
   };
-
-  // The reservation covers a first tweak until its record is written
-  assign release_entry[ReqFirst] = record_write;
-  assign twk_seq_init_ctx = record_ctx;
-  assign twk_seq_init_rec = record;
-  assign twk_ctx_setup_done = record_write;
-  assign twk_ctx_setup_ctx = record_ctx;
-
-  // A first tweak that failed on its scope or slot reports here, because the
-  // sequencer finds its record already failed and reports nothing. Failures
-  // from intake carry no code and were reported there.
-  assign twk_reg_err_valid = record_write && !jump_out_valid && first_head.rec.failed
-                          && (first_head.code != ErrNone);
-  assign twk_reg_err.ctx = first_head.ctx;
-  assign twk_reg_err.code = first_head.code;
 
 endmodule

@@ -1,5 +1,7 @@
 rtl/sj_pkg.sv
 rtl/common/sj_fifo.sv
+rtl/common/sj_skid.sv
+rtl/common/sj_ready_skid.sv
 rtl/aes/sj_aes_pkg.sv
 rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
@@ -12,6 +14,10 @@ rtl/tweak/sj_alpha_pow_table.sv
 rtl/tweak/sj_tweak_jump.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/chk/sj_fifo_chk.sv
+rtl/chk/sj_skid_chk.sv
+rtl/chk/sj_ready_skid_chk.sv
+rtl/chk/sj_skid_order_chk.sv
+rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
 rtl/chk/sj_aes_enc_lane_chk.sv
 rtl/chk/sj_scope_chk.sv

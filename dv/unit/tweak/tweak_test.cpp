@@ -32,13 +32,17 @@ constexpr int kRequesters = 3;
 constexpr int kIntake = 2;
 
 // Cycles after the grant: the resolver takes the request, the K_T read is
-// presented, and the result is at the head of an empty queue
+// presented from the registered scope response, and the result is at the head
+// of an empty queue
 constexpr uint64_t kScopeCycle = 1;
-constexpr uint64_t kKeyCycle = kScopeCycle + 4;
+constexpr uint64_t kKeyCycle = kScopeCycle + 4 + 1;
 constexpr uint64_t kVisibleCycle = kKeyCycle + 1 + 1 + 28 + 1;
 
 // The jump returns 3 + 5 * popcount(j) cycles after it takes the queue head,
-// and takes the next head in the cycle after its result is written
+// and takes the next head in the cycle after the record skid takes its result.
+// A record is written at the earliest in the cycle after it enters the skid,
+// and setup done follows the write by one cycle.
+constexpr uint64_t kRecordCycles = 2;
 constexpr uint32_t kMaxBlock = (1u << 20) - 1;
 constexpr uint64_t kJumpRequired = 200;
 uint64_t jump_cycles(uint32_t block) { return 3 + 5 * uint64_t(__builtin_popcount(block)); }
@@ -236,8 +240,8 @@ class Bench {
   uint64_t direct_after_jump = 0;
   uint64_t failed_with_block = 0;
   uint64_t longest_jump_wait = 0;
-  // Intake grant, which is the descriptor handshake, to setup done for
-  // j = 2^20 - 1 while the sequencers take every record at once
+  // Intake grant to setup done for j = 2^20 - 1 while the sequencers take
+  // every record at once
   uint64_t setup_top_max = 0;
   uint64_t setup_top_min = ~uint64_t(0);
   uint64_t setup_top_count = 0;
@@ -253,10 +257,12 @@ class Bench {
     for (int i = 0; i < cycles; ++i) {
       top_->clk = 0;
       top_->eval();
-      if (top_->req_ready || top_->tq_valid || top_->init_valid || top_->km_rd || top_->busy || top_->done ||
-          top_->setup_done || top_->lane_tweak || top_->err_valid) {
+      if (top_->tq_valid || top_->init_valid || top_->km_rd || top_->busy || top_->done || top_->setup_done ||
+          top_->lane_tweak || top_->err_valid) {
         fail("outputs active in reset");
       }
+      // The request skids are empty in reset, so every ready is high
+      if (top_->req_ready != 7) fail("request skids not empty in reset");
       top_->clk = 1;
       top_->eval();
       ++cycle_;
@@ -266,7 +272,11 @@ class Bench {
     jobs_.clear();
     for (auto& queue : queues_) queue.clear();
     firsts_.clear();
+    records_.clear();
     forced_intake.clear();
+    for (int i = 0; i < kRequesters; ++i) held_[i] = false;
+    written_last_ = false;
+    report_last_ = false;
     jump_busy_ = false;
     jump_idle_ = 0;
     for (int i = 0; i < kRequesters; ++i) reserved_[i] = 0;
@@ -296,15 +306,16 @@ class Bench {
   }
 
   bool work_left() const {
-    bool queued = !queues_[0].empty() || !queues_[1].empty() || !firsts_.empty() || jump_busy_;
+    bool queued = !queues_[0].empty() || !queues_[1].empty() || !firsts_.empty() || jump_busy_ || !records_.empty();
     bool popping = (pop_rate[0] > 0 || queues_[0].empty()) && (pop_rate[1] > 0 || queues_[1].empty()) &&
-                   (init_rate[0] > 0 || init_rate[1] > 0 || (firsts_.empty() && !jump_busy_));
+                   (init_rate[0] > 0 || init_rate[1] > 0 || (firsts_.empty() && !jump_busy_ && records_.empty()));
     return (queued || !jobs_.empty()) && popping;
   }
 
   bool idle() const {
     return jobs_.empty() && queues_[0].empty() && queues_[1].empty() && firsts_.empty() && !jump_busy_ &&
-           !command_pending_ && !valid_[0] && !valid_[1] && !valid_[2] && forced_intake.empty();
+           records_.empty() && !written_last_ && !command_pending_ && !valid_[0] && !valid_[1] && !valid_[2] &&
+           !held_[0] && !held_[1] && !held_[2] && forced_intake.empty();
   }
 
   void stop_requests() {
@@ -452,7 +463,7 @@ class Bench {
   }
 
   void drive() {
-    // Requesters hold a request until it is granted
+    // Requesters hold a request until it is taken
     for (int i = 0; i < kRequesters; ++i) {
       if (!valid_[i] && i == kIntake && !forced_intake.empty()) {
         pending_req_[i] = forced_intake.front();
@@ -561,35 +572,53 @@ class Bench {
       command_pending_ = false;
     }
 
-    // Grant: round robin over requesters whose queue has an unreserved entry
+    // Each requester's ready is the empty flag of its skid. The grant goes
+    // round robin over the skid entries and the requests that pass an empty
+    // skid, among those whose queue has an unreserved entry. A request taken
+    // and not granted waits in its skid.
+    uint32_t ready_want = 0;
+    bool offered[kRequesters];
+    Request offer[kRequesters];
+    for (int i = 0; i < kRequesters; ++i) {
+      ready_want |= uint32_t(!held_[i]) << i;
+      offered[i] = held_[i] || valid_[i];
+      offer[i] = held_[i] ? held_req_[i] : pending_req_[i];
+    }
+    if (t->req_ready != ready_want) {
+      fail("request ready %x, expected %x (valid %x, cycle %llu)", t->req_ready, ready_want, t->req_valid,
+           ull(cycle));
+    }
     int expected_grant = -1;
     for (int offset = 0; offset < kRequesters; ++offset) {
       int i = (priority_ + offset) % kRequesters;
       int depth = i == kIntake ? kFirstDepth : kQueueDepth;
-      if (valid_[i] && reserved_[i] < depth) {
+      if (offered[i] && reserved_[i] < depth) {
         expected_grant = i;
         break;
       }
     }
     for (int i = 0; i < kRequesters; ++i) {
       int depth = i == kIntake ? kFirstDepth : kQueueDepth;
-      if (valid_[i] && reserved_[i] >= depth) ++blocked_cycles[i];
-    }
-    uint32_t want = expected_grant < 0 ? 0 : 1u << expected_grant;
-    if (t->req_ready != want) {
-      fail("grant %x, expected %x (valid %x, reserved %d/%d/%d, cycle %llu)", t->req_ready, want, t->req_valid,
-           reserved_[0], reserved_[1], reserved_[2], ull(cycle));
+      if (offered[i] && reserved_[i] >= depth) ++blocked_cycles[i];
     }
     if (expected_grant >= 0) {
       Job job;
-      job.req = pending_req_[expected_grant];
+      job.req = offer[expected_grant];
       job.requester = expected_grant;
       job.grant = cycle;
       jobs_.push_back(job);
       ++reserved_[expected_grant];
       ++grants[expected_grant];
       priority_ = (expected_grant + 1) % kRequesters;
-      valid_[expected_grant] = false;
+    }
+    for (int i = 0; i < kRequesters; ++i) {
+      if (held_[i]) {
+        held_[i] = i != expected_grant;
+      } else if (valid_[i]) {
+        held_[i] = i != expected_grant;
+        held_req_[i] = pending_req_[i];
+        valid_[i] = false;
+      }
     }
 
     // Resolution uses the namespace table of the cycle after the grant
@@ -668,15 +697,39 @@ class Bench {
       }
     }
 
-    // First tweaks into the tweak record, from the jump when it has a result,
+    // Setup done and the error report of last cycle's write
+    if (t->setup_done != written_last_) {
+      fail("setup done %d, expected %d (cycle %llu)", t->setup_done, written_last_, ull(cycle));
+    }
+    if (written_last_ && t->setup_ctx != uint32_t(setup_ctx_last_)) {
+      fail("setup done for ctx %u, expected %d", t->setup_ctx, setup_ctx_last_);
+    }
+    // A first tweak that failed on its scope or slot reports in the cycle
+    // after its record is written. A request that arrived failed was
+    // reported by intake and reports nothing here.
+    if (t->err_valid != report_last_) {
+      fail("error report valid %d, expected %d (cycle %llu)", t->err_valid, report_last_, ull(cycle));
+    }
+    if (report_last_) {
+      ++checks_;
+      ++reports_checked;
+      if (t->err_ctx != uint32_t(report_.job.req.ctx) || t->err_code != uint32_t(report_.code)) {
+        fail("error report for ctx %u code %u, expected ctx %d code %d (cycle %llu)", t->err_ctx, t->err_code,
+             report_.job.req.ctx, report_.code, ull(cycle));
+      }
+    }
+
+    // First tweaks into the record skid, from the jump when it has a result,
     // else from the queue head while the jump is idle. A head with j above 0
-    // that finds the jump idle enters it and writes nothing this cycle.
-    Result* record = nullptr;
+    // that finds the jump idle enters it. The skid takes a record while it
+    // holds fewer than two.
+    const bool skid_ready = records_.size() < 2;
+    const Result* offered_record = nullptr;
     bool from_jump = false;
     if (!firsts_.empty() && firsts_.front().visible <= cycle) at_head(firsts_.front());
     if (jump_busy_) {
       if (jump_.jump_done <= cycle) {
-        record = &jump_;
+        offered_record = &jump_;
         from_jump = true;
       }
     } else if (!firsts_.empty() && firsts_.front().visible <= cycle && cycle >= jump_idle_) {
@@ -687,52 +740,45 @@ class Bench {
         jump_busy_ = true;
         firsts_.pop_front();
         last_progress_ = cycle;
-      } else {
-        record = &head;
+      } else if (skid_ready) {
+        offered_record = &head;
       }
     }
+
+    // Record write from the skid head
+    const Result* record = records_.empty() ? nullptr : &records_.front();
     uint32_t init_want = record ? 1u << record->job.req.dir : 0;
     if (t->init_valid != init_want) {
       fail("record write valid %x, expected %x (cycle %llu)", t->init_valid, init_want, ull(cycle));
     }
     bool written = record && init_ready_[record->job.req.dir];
-    if (t->setup_done != written) fail("setup done %d, expected %d (cycle %llu)", t->setup_done, written, ull(cycle));
-
-    // Error report for a first tweak that failed on its scope or slot, in the
-    // cycle its record is written. A request that arrived failed was reported
-    // by intake and reports nothing here.
-    bool report = written && record->fail && !record->job.req.fail;
-    if (t->err_valid != report) {
-      fail("error report valid %d, expected %d (record written %d, cycle %llu)", t->err_valid, report, written,
-           ull(cycle));
-    }
-    if (report) {
-      ++checks_;
-      ++reports_checked;
-      if (t->err_ctx != uint32_t(record->job.req.ctx) || t->err_code != uint32_t(record->code)) {
-        fail("error report for ctx %u code %u, expected ctx %d code %d (cycle %llu)", t->err_ctx, t->err_code,
-             record->job.req.ctx, record->code, ull(cycle));
-      }
-    }
+    written_last_ = written;
+    report_last_ = written && record->fail && !record->job.req.fail;
     if (record) {
-      const Result& r = *record;
-      check_record(r);
+      check_record(*record);
       if (written) {
-        if (t->setup_ctx != r.job.req.ctx) fail("setup done for ctx %u, expected %d", t->setup_ctx, r.job.req.ctx);
-        latency(r);
-        record_written(r, from_jump);
+        setup_ctx_last_ = record->job.req.ctx;
+        report_ = *record;
+        latency(*record);
+        record_written(*record, record->jumped);
         --reserved_[kIntake];
         ++records_checked;
-        if (from_jump) {
-          jump_busy_ = false;
-          jump_idle_ = cycle + 1;
-          last_jump_written_ = cycle;
-        } else {
-          if (last_jump_written_ + 1 == cycle) ++direct_after_jump;
-          firsts_.pop_front();
-        }
+        records_.pop_front();
         last_progress_ = cycle;
       }
+    }
+
+    if (offered_record && skid_ready) {
+      records_.push_back(*offered_record);
+      if (from_jump) {
+        jump_busy_ = false;
+        jump_idle_ = cycle + 1;
+        last_jump_taken_ = cycle;
+      } else {
+        if (last_jump_taken_ + 1 == cycle) ++direct_after_jump;
+        firsts_.pop_front();
+      }
+      last_progress_ = cycle;
     }
 
     if (t->lane_tweak) last_progress_ = cycle;
@@ -766,7 +812,8 @@ class Bench {
       longest_jump_wait = std::max(longest_jump_wait, cycle_ - r.jump_done + jump_cycles(block));
     }
     if (from_jump && block == kMaxBlock && init_rate[0] >= 1.0 && init_rate[1] >= 1.0) {
-      uint64_t setup = cycle_ - r.job.grant;
+      // Setup done follows the write by one cycle
+      uint64_t setup = cycle_ + 1 - r.job.grant;
       setup_top_max = std::max(setup_top_max, setup);
       setup_top_min = std::min(setup_top_min, setup);
       ++setup_top_count;
@@ -840,6 +887,8 @@ class Bench {
   Slot key_next_;
   bool valid_[kRequesters] = {false, false, false};
   Request pending_req_[kRequesters];
+  bool held_[kRequesters] = {false, false, false};
+  Request held_req_[kRequesters];
   int reserved_[kRequesters] = {0, 0, 0};
   int priority_ = 0;
   std::deque<Job> jobs_;
@@ -848,7 +897,12 @@ class Bench {
   bool jump_busy_ = false;
   Result jump_;
   uint64_t jump_idle_ = 0;
-  uint64_t last_jump_written_ = ~uint64_t(0) - 1;
+  uint64_t last_jump_taken_ = ~uint64_t(0) - 1;
+  std::deque<Result> records_;
+  bool written_last_ = false;
+  int setup_ctx_last_ = 0;
+  bool report_last_ = false;
+  Result report_;
   uint32_t tq_ready_[2] = {0, 0};
   uint32_t init_ready_[2] = {0, 0};
   bool data_valid_ = false;
@@ -956,11 +1010,11 @@ void test_jump_alone(Bench& b, int ns) {
   b.init_rate[0] = b.init_rate[1] = 1.0;
   b.forced_intake.push_back(b.first_request(ns, kMaxBlock));
   run_until_records(b, b.records() + 1);
-  const uint64_t expected = kVisibleCycle + jump_cycles(kMaxBlock);
+  const uint64_t expected = kVisibleCycle + jump_cycles(kMaxBlock) + kRecordCycles;
   if (b.setup_top_min != expected) {
     fail("setup after a start at j = 2^20 - 1 took %llu cycles, expected %llu", ull(b.setup_top_min), ull(expected));
   }
-  if (b.setup_top_min - kVisibleCycle > kJumpRequired) fail("the jump took more than %llu cycles", ull(kJumpRequired));
+  if (b.setup_top_min - kVisibleCycle - kRecordCycles > kJumpRequired) fail("the jump took more than %llu cycles", ull(kJumpRequired));
   b.drain();
 }
 
@@ -989,7 +1043,7 @@ void test_jump_burst(Bench& b, int ns, bool top_only) {
 
   // Four first tweaks are outstanding at most, so a start waits for three
   // jumps ahead of its own
-  const uint64_t bound = kVisibleCycle + 4 * (jump_cycles(kMaxBlock) + 1) - 1;
+  const uint64_t bound = kVisibleCycle + 4 * (jump_cycles(kMaxBlock) + 1) - 1 + kRecordCycles;
   if (b.setup_top_max > bound) {
     fail("setup after a start at j = 2^20 - 1 took %llu cycles in a burst, more than %llu", ull(b.setup_top_max),
          ull(bound));
