@@ -230,6 +230,8 @@ class Bench {
   uint64_t prefail_seen = 0;
   uint64_t grants[kRequesters] = {0, 0, 0};
   uint64_t blocked_cycles[kRequesters] = {0, 0, 0};
+  uint64_t skid_waits[kRequesters] = {0, 0, 0};
+  uint64_t record_skid_full = 0;
   uint64_t lane_slots = 0;
   uint64_t min_latency = ~uint64_t(0);
   uint64_t max_latency = 0;
@@ -618,6 +620,7 @@ class Bench {
         held_[i] = i != expected_grant;
         held_req_[i] = pending_req_[i];
         valid_[i] = false;
+        skid_waits[i] += held_[i];
       }
     }
 
@@ -768,6 +771,7 @@ class Bench {
       }
     }
 
+    if (jump_busy_ && jump_.jump_done <= cycle && !skid_ready) ++record_skid_full;
     if (offered_record && skid_ready) {
       records_.push_back(*offered_record);
       if (from_jump) {
@@ -1098,7 +1102,7 @@ int main(int argc, char** argv) {
               "failed with j > 0 %llu, straight after a jump %llu\n",
               ull(b.jumps), ull(b.jumps_top), ull(b.jumps_last_block), ull(b.longest_jump_wait), ull(b.xts_checked),
               ull(b.failed_with_block), ull(b.direct_after_jump));
-  std::printf("descriptor handshake to setup done for j = 2^20 - 1: %llu cycles alone, at most %llu in a burst "
+  std::printf("intake grant to setup done for j = 2^20 - 1: %llu cycles alone, at most %llu in a burst "
               "(%llu measured)\n",
               ull(b.setup_top_min), ull(b.setup_top_max), ull(b.setup_top_count));
   if (b.setup_top_count < 9) fail("too few starts at j = 2^20 - 1 were measured");
@@ -1108,6 +1112,8 @@ int main(int argc, char** argv) {
   std::printf("grants %llu/%llu/%llu, cycles held back by a full queue %llu/%llu/%llu\n", ull(b.grants[0]),
               ull(b.grants[1]), ull(b.grants[2]), ull(b.blocked_cycles[0]), ull(b.blocked_cycles[1]),
               ull(b.blocked_cycles[2]));
+  std::printf("requests that waited in their skid %llu/%llu/%llu, jump results held by a full record skid %llu\n",
+              ull(b.skid_waits[0]), ull(b.skid_waits[1]), ull(b.skid_waits[2]), ull(b.record_skid_full));
   std::printf("results: ok %llu, arrived failed %llu, disabled %llu, scope %llu, epoch %llu, slot %llu\n",
               ull(b.code_seen[0]), ull(b.prefail_seen), ull(b.code_seen[1]), ull(b.code_seen[11]),
               ull(b.code_seen[12]), ull(b.code_seen[13]));
@@ -1115,7 +1121,9 @@ int main(int argc, char** argv) {
                                b.code_seen[11],     b.code_seen[12],     b.code_seen[13],
                                b.blocked_cycles[0], b.blocked_cycles[1], b.blocked_cycles[2],
                                b.jumps,             b.jumps_last_block,  b.xts_checked,
-                               b.failed_with_block, b.direct_after_jump, b.reports_checked};
+                               b.failed_with_block, b.direct_after_jump, b.reports_checked,
+                               b.skid_waits[0],     b.skid_waits[1],     b.skid_waits[2],
+                               b.record_skid_full};
   for (uint64_t count : minimums) {
     if (count < 100) fail("a result or stall case was seen fewer than 100 times");
   }
