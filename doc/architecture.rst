@@ -475,7 +475,7 @@ an idle chunk, which keeps a second free from happening. A header held for
 setup-pending blocks its direction's header port once the next header has
 filled the skid, so a mid-unit start whose
 first chunk follows the descriptor at once can hold that direction for the
-setup time (up to about 436 cycles behind three other long jumps).
+setup time (up to about 440 cycles behind three other long jumps).
 
 The cut stage's segment builder (``sj_planner_seg``) and the egress count of
 a stealing chunk (``sj_planner_count``) sit in their own modules inside

@@ -187,7 +187,7 @@ issue below is data corruption or a hang. What stands in the way:
   `+test=key_clear`, 5,989 checks), but
   that model takes about 18 CPU minutes to build, so CI leaves it out.
 - A mid-unit start whose first chunk follows its descriptor at once holds
-  that direction's planner for the setup time (up to about 436 cycles behind
+  that direction's planner for the setup time (up to about 440 cycles behind
   three other long jumps).
 
 ## Documents
