@@ -602,13 +602,17 @@ Key manager
 K, K_T and the reverse material sit in three ``NumSlots`` x 256 1R1W RAMs, one
 reader each, and a single row write port serves all three so that every row
 of a slot is written in the cycle its state changes. Slot state is kept in
-flops and registered beside each read. The key bits of a response are zero
-except in the cycle that answers a read of a slot that was valid and not
-closing when it was read, so an idle port shows zeros whatever word its RAM
-still holds at the output. A load checks the
-command, then unwraps in an iterative AES-256 inverse cipher at two cycles a
-round, whose round keys run backward from the last two KEK round keys found
-by one forward expansion per load. The same key step then expands K into the
+flops and registered beside each read. The register file's view of the slot
+chosen by ``SLOT_SEL`` is a flop as well. It is loaded with that slot's next
+state, so a load, a zeroize or a slot starting to close shows in
+``SLOT_STATE`` in the same cycle as in the state flops. Only a new select
+reaches the view a cycle late, and no APB read is decoded that early. The key
+bits of a response are zero except in the cycle that answers a read of a slot
+that was valid and not closing when it was read, so an idle port shows zeros
+whatever word its RAM still holds at the output. A load checks the command,
+then unwraps in an iterative AES-256 inverse cipher at two cycles a round,
+whose round keys run backward from the last two KEK round keys found by one
+forward expansion per load. The same key step then expands K into the
 reverse material. A load takes 745 cycles for XTS-AES-128 and 1447 for
 XTS-AES-256. A zeroize marks the slot closing at once and writes zeros after
 ``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit. The

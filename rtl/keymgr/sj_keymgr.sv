@@ -271,39 +271,61 @@ module sj_keymgr
   assign update_slot = zero_write ? zr_slot_q[SlotIdxW-1:0] : ld_slot_q[SlotIdxW-1:0];
   assign update_gen  = slot_state_q[update_slot].gen + GenW'(1);
 
+  slot_state_t slot_state_d[NumSlots];
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     logic slot_commit;
     logic slot_zero_write;
     logic slot_zero_take;
+    logic slot_update;
 
     assign slot_commit = load_commit && (32'(ld_slot_q) == s);
     assign slot_zero_write = zero_write && (32'(zr_slot_q) == s);
     assign slot_zero_take = zero_take && (32'(reg_km_zero_slot) == s);
+    assign slot_update = slot_commit || slot_zero_write || slot_zero_take;
+
+    always_comb begin
+      slot_state_d[s] = slot_state_q[s];
+      if (slot_zero_write) begin
+        slot_state_d[s] = '{valid: 1'b0, closing: 1'b0, key256: 1'b0, gen: update_gen};
+      end else begin
+        if (slot_commit) begin
+          slot_state_d[s].valid  = 1'b1;
+          slot_state_d[s].key256 = ld_key256_q;
+          slot_state_d[s].gen    = update_gen;
+        end
+        if (slot_zero_take) begin
+          slot_state_d[s].closing = 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_state_q[s] <= '0;
-      end else if (slot_zero_write) begin
-        slot_state_q[s] <= '{valid: 1'b0, closing: 1'b0, key256: 1'b0, gen: update_gen};
-      end else begin
-        if (slot_commit) begin
-          slot_state_q[s].valid <= 1'b1;
-          slot_state_q[s].key256 <= ld_key256_q;
-          slot_state_q[s].gen <= update_gen;
-        end
-        if (slot_zero_take) begin
-          slot_state_q[s].closing <= 1'b1;
-        end
+      end else if (slot_update) begin
+        slot_state_q[s] <= slot_state_d[s];
       end
     end
   end
 
-  always_comb begin
-    km_reg_state = '0;
-    if (slot_in_range(reg_km_sel)) begin
-      km_reg_state = slot_state_q[reg_km_sel[SlotIdxW-1:0]];
+  // Register file view
+  // The flop takes the selected slot's next state, so a load, zeroize or
+  // closing shows in the cycle after it as it does in slot_state_q. Only a
+  // new select is a cycle late, which the APB access timing hides.
+  slot_state_t km_reg_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      km_reg_state_q <= '0;
+    end else if (slot_in_range(reg_km_sel)) begin
+      km_reg_state_q <= slot_state_d[reg_km_sel[SlotIdxW-1:0]];
+    end else begin
+      km_reg_state_q <= '0;
     end
   end
+
+  assign km_reg_state = km_reg_state_q;
 
   // Read ports
   sj_keymgr_port #(

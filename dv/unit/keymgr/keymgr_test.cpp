@@ -278,6 +278,11 @@ class Bench {
       if (zero_slot_ < kNumSlots) {
         slots_[zero_slot_].valid = false;
         slots_[zero_slot_].gen++;
+        if (top_->sel == zero_slot_) {
+          const Rsp reg = state_now();
+          check(!reg.valid && !reg.closing && reg.gen == slots_[zero_slot_].gen,
+                "register view of slot %d not cleared in the zeroize done cycle", zero_slot_);
+        }
       }
     }
     top_->eval();
@@ -326,10 +331,22 @@ class Bench {
   Rsp dec() { return {get_bytes(top_->dec_key, 32), flag(top_->dec_flags, 2), flag(top_->dec_flags, 1), flag(top_->dec_flags, 0), top_->dec_gen}; }
   Rsp twk() { return {get_bytes(top_->twk_key, 32), flag(top_->twk_flags, 2), flag(top_->twk_flags, 1), flag(top_->twk_flags, 0), top_->twk_gen}; }
 
+  // The register view is a flop, so a new select needs a clock
   Rsp state(int slot) {
     top_->sel = slot;
-    top_->eval();
+    tick();
+    return state_now();
+  }
+
+  Rsp state_now() {
     return {Bytes(), flag(top_->sel_flags, 2), flag(top_->sel_flags, 1), flag(top_->sel_flags, 0), top_->sel_gen};
+  }
+
+  Rsp peek_state(int row) {
+    top_->peek_row = row;
+    top_->eval();
+    return {Bytes(), flag(top_->peek_flags, 2), flag(top_->peek_flags, 1), flag(top_->peek_flags, 0),
+            top_->peek_gen};
   }
 
   Bytes ram_out_k() { return get_bytes(top_->ram_out_k, 32); }
@@ -433,6 +450,11 @@ class Bench {
     }
     const int result = top_->load_result;
     cycles = offset;
+    if (result == kLoadOk && top_->sel == load.slot) {
+      const Rsp reg = state_now();
+      check(reg.valid && !reg.closing && reg.key256 == load.key256,
+            "register view of slot %d not loaded in the load done cycle", load.slot);
+    }
     tick();
     check(!top_->load_busy && !top_->load_done, "load busy or done after the done pulse");
     check(top_->load_result == result, "load result not held after done");
@@ -623,7 +645,11 @@ void test_random_loads(Bench& bench, int& cycles128, int& cycles256) {
     const uint16_t gen = bench.model(slot).gen;
     bool seen_valid = false;
     int cycles = 0;
+    top->sel = slot;
     const int result = bench.run_load(load, cycles, [&](int offset) {
+      if (offset > 0) {
+        bench.check(!bench.state_now().valid, "register view of slot %d valid before the done pulse", slot);
+      }
       if (offset > 1) {
         // Response to the read presented in the previous cycle
         if (bench.enc().valid) {
@@ -729,9 +755,11 @@ void test_refusals(Bench& bench) {
     int slot = valid_slot;
     if (!was_valid) slot = random_empty_slot(bench);
     const uint16_t gen = bench.model(slot).gen;
+    top->sel = slot;
+    bench.tick();
     bench.start_zeroize(slot);
     bench.tick();
-    bench.check(bench.state(slot).closing, "zeroized slot %d not closing", slot);
+    bench.check(bench.state_now().closing, "register view of slot %d not closing a cycle after the zeroize", slot);
     bench.expect_load(make_load(bench, slot, false, k, t), kLoadOccupied, "closing slot");
     bench.check(bench.zero_pending() && top->zero_busy, "zeroize finished during the closing test");
     bench.finish_zeroize();
@@ -782,6 +810,7 @@ void test_zeroize(Bench& bench) {
     bench.check(top->zero_busy, "zeroize not busy after its start");
 
     // Closing on every read until the rows are cleared
+    top->sel = slot;
     bool cleared = false;
     while (!cleared) {
       bench.present_read(slot);
@@ -795,7 +824,7 @@ void test_zeroize(Bench& bench) {
                       "slot %d after zeroize: closing %d gen %u", slot, rsp.closing, rsp.gen);
         }
       }
-      Rsp reg = bench.state(slot);
+      Rsp reg = bench.state_now();
       bench.check(reg.closing || !reg.valid, "register view of slot %d valid and not closing", slot);
       bench.check(bench.cycle() - start <= kZeroizeLimit, "zeroize watchdog");
     }
@@ -965,8 +994,10 @@ void test_reset_in_unwrap(Bench& bench) {
     top->eval();
     bench.check(top->engine_empty, "engine not cleared by reset");
     bench.check(!top->load_busy && !top->zero_busy && !top->ready, "busy or ready during reset");
+    Rsp reg = bench.state_now();
+    bench.check(!reg.valid && !reg.closing && reg.gen == 0, "register view survived reset");
     for (int s = 0; s < kNumSlots; s++) {
-      Rsp reg = bench.state(s);
+      reg = bench.peek_state(s);
       bench.check(!reg.valid && !reg.closing && reg.gen == 0, "slot %d state survived reset", s);
     }
     bench.reset();

@@ -44,6 +44,8 @@ module sj_keymgr_tb
     output logic [              KeyW-1:0] peek_k,
     output logic [              KeyW-1:0] peek_t,
     output logic [              KeyW-1:0] peek_rev,
+    output logic [                   2:0] peek_flags,
+    output logic [              GenW-1:0] peek_gen,
     output logic                          engine_empty,
     output logic [              KeyW-1:0] ram_out_k,
     output logic [              KeyW-1:0] ram_out_t,
@@ -133,6 +135,10 @@ module sj_keymgr_tb
   assign peek_k = u_dut.u_port_enc.u_ram.mem_q[peek_row];
   assign peek_t = u_dut.u_port_twk.u_ram.mem_q[peek_row];
   assign peek_rev = u_dut.u_port_dec.u_ram.mem_q[peek_row];
+  assign peek_flags = {u_dut.slot_state_q[peek_row].valid,
+                       u_dut.slot_state_q[peek_row].closing,
+                       u_dut.slot_state_q[peek_row].key256};
+  assign peek_gen = u_dut.slot_state_q[peek_row].gen;
   assign ram_out_k = u_dut.u_port_enc.u_ram.rd_data;
   assign ram_out_t = u_dut.u_port_twk.u_ram.rd_data;
   assign ram_out_rev = u_dut.u_port_dec.u_ram.rd_data;
