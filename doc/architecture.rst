@@ -83,8 +83,9 @@ Units
      - tweak per piece, key read, pre- and post-XOR, egress credits, tweak
        record, issue into the cipher lanes of its direction
    * - AES lanes
-     - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
-     - forward and inverse cipher, 28 stages, key per block, placed in
+     - ``sj_aes_lane``
+     - forward or inverse cipher, chosen by ``Decrypt``, 28 stages, key per
+       block, placed in
        ``sj_top`` beside the sequencer of their direction, and in the large
        build one more encrypt lane for the tweak generator
    * - ciphertext stealing

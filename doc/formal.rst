@@ -242,7 +242,7 @@ Top level
 ---------
 
 The top-level harness ``formal/top/sj_top_fv.sv`` runs the small build at
-``NumCtx`` 4, ``NumSlots`` 2 and ``NumNs`` 2 with the cipher cut out. Four
+``NumCtx`` 4, ``NumSlots`` 2 and ``NumNs`` 2 with the cipher cut out. Three
 formal-only files in ``formal/top/`` replace RTL modules of the same name:
 
 .. list-table::
@@ -250,7 +250,7 @@ formal-only files in ``formal/top/`` replace RTL modules of the same name:
 
    * - Replaced module
      - Model
-   * - ``sj_aes_enc_lane``, ``sj_aes_dec_lane``
+   * - ``sj_aes_lane``
      - the real ``sj_lane_ctl`` pipeline of ``LaneLatency`` stages, carrying
        the block beside the tag, with the cipher replaced by XOR with a mask
        whose bytes are all ``0x5a``, or all ``0x3c`` when the tag marks a

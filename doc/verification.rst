@@ -389,8 +389,8 @@ into ``sj_top`` and watches the interfaces between its units: chunk headers
 and plan segments from the context unit, pieces leaving the sequencers, the
 steal record reads of ``sj_cts``, first tweak requests, error reports and
 the egress ports. ``sj_cover_lane_chk`` is bound into every data lane
-(``sj_aes_enc_lane`` and ``sj_aes_dec_lane``) and ``sj_cover_scope_chk``
-into the scope resolver.
+(``sj_aes_lane``, with the lane's ``Decrypt`` choosing its ``enc_`` or
+``dec_`` covers) and ``sj_cover_scope_chk`` into the scope resolver.
 
 Verilator merges the covers of a generate loop into one point, so a range
 of values has one cover per value, for example ``enc_tail_1`` to

@@ -13,8 +13,7 @@ rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv
 rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_enc_lane.sv
-rtl/aes/sj_aes_dec_lane.sv
+rtl/aes/sj_aes_lane.sv
 rtl/keymgr/sj_keymgr_port.sv
 rtl/keymgr/sj_keymgr_unwrap.sv
 rtl/keymgr/sj_keymgr.sv

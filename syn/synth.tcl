@@ -56,7 +56,7 @@ hierarchy -check -top sj_top
 
 # Units and lanes keep their own module, so cells can be counted per unit
 setattr -mod -set keep_hierarchy 1 sj_ingress* sj_egress* sj_xts_seq* sj_ctx* \
-  sj_scope* sj_tweak_gen* sj_tweak_jump* sj_cts* sj_keymgr* sj_regs* sj_aes_enc_lane* sj_aes_dec_lane*
+  sj_scope* sj_tweak_gen* sj_tweak_jump* sj_cts* sj_keymgr* sj_regs* sj_aes_lane*
 synth -top sj_top -flatten -noabc -run :fine
 
 # The flow refuses a memory over 4096 bits, so every one must have gone to

@@ -20,43 +20,29 @@ module sj_aes_lane_tb
     output logic [            7:0] sbox_out
 );
 
-  // Lane and S-box of the chosen direction
-  if (Inverse) begin : g_dut
-    sj_aes_dec_lane #(
-        .TagW(TagW)
-    ) u_lane (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .in_block (in_block),
-        .in_key   (in_key),
-        .in_key256(in_key256),
-        .in_tag   (in_tag),
-        .out_valid(out_valid),
-        .out_block(out_block),
-        .out_tag  (out_tag)
-    );
+  sj_aes_lane #(
+      .TagW   (TagW),
+      .Decrypt(Inverse)
+  ) u_lane (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_block (in_block),
+      .in_key   (in_key),
+      .in_key256(in_key256),
+      .in_tag   (in_tag),
+      .out_valid(out_valid),
+      .out_block(out_block),
+      .out_tag  (out_tag)
+  );
 
+  // S-box of the chosen direction
+  if (Inverse) begin : g_sbox
     sj_aes_inv_sbox u_sbox (
         .in_byte (sbox_in),
         .out_byte(sbox_out)
     );
-  end else begin : g_dut
-    sj_aes_enc_lane #(
-        .TagW(TagW)
-    ) u_lane (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .in_block (in_block),
-        .in_key   (in_key),
-        .in_key256(in_key256),
-        .in_tag   (in_tag),
-        .out_valid(out_valid),
-        .out_block(out_block),
-        .out_tag  (out_tag)
-    );
-
+  end else begin : g_sbox
     sj_aes_sbox u_sbox (
         .in_byte (sbox_in),
         .out_byte(sbox_out)
@@ -65,9 +51,9 @@ module sj_aes_lane_tb
 
   // Key window of each pipeline register, zero or not
   for (genvar r = 1; r <= LaneLatency / 2; r++) begin : g_stage_key
-    assign stage_key_zero[2*r-2] = {g_dut.u_lane.g_round[r].u_round.sub_q.key,
-                                    g_dut.u_lane.g_round[r].u_round.sub_q.sub_word} == '0;
-    assign stage_key_zero[2*r-1] = g_dut.u_lane.g_round[r].u_round.mix_q.key == '0;
+    assign stage_key_zero[2*r-2] = {u_lane.g_round[r].g_cipher.u_round.sub_q.key,
+                                    u_lane.g_round[r].g_cipher.u_round.sub_q.sub_word} == '0;
+    assign stage_key_zero[2*r-1] = u_lane.g_round[r].g_cipher.u_round.mix_q.key == '0;
   end
 
 endmodule

@@ -27,8 +27,8 @@ order_cover: smtbmc yices
 # package, so the edit reaches the lanes' delay lines as well.
 order_model: !sed -e 's/LaneLatency = 28;/LaneLatency = 2;/' -e 's/EgressDepth = 80;/EgressDepth = 8;/' -e 's/ChunkBufBeats = 64;/ChunkBufBeats = 8;/' -e 's/EgressHeaderDepth = 16;/EgressHeaderDepth = 4;/' -e 's/TweakQueueDepth = 8;/TweakQueueDepth = 4;/' -e 's/FirstTweakDepth = 4;/FirstTweakDepth = 2;/' rtl/sj_pkg.sv > sj_pkg_fv.sv
 order_model: !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' sj_pkg_fv.sv)" = 6
-zeroize_model: read_slang -G CheckOrder=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
-order_model: read_slang -G CheckZeroize=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv sj_pkg_fv.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_enc_lane.sv top/sj_aes_dec_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
+zeroize_model: read_slang -G CheckOrder=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
+order_model: read_slang -G CheckZeroize=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv sj_pkg_fv.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
 setundef -anyseq
 prep -top sj_top_fv
 memory_map

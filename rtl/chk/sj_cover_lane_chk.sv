@@ -74,21 +74,9 @@ module sj_cover_lane_chk
 
 endmodule
 
-bind sj_aes_enc_lane sj_cover_lane_chk #(
+bind sj_aes_lane sj_cover_lane_chk #(
     .TagW   (TagW),
-    .Decrypt(1'b0)
-) u_cover_lane_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_key   (in_key),
-    .in_key256(in_key256),
-    .in_tag   (in_tag)
-);
-
-bind sj_aes_dec_lane sj_cover_lane_chk #(
-    .TagW   (TagW),
-    .Decrypt(1'b1)
+    .Decrypt(Decrypt)
 ) u_cover_lane_chk (
     .clk      (clk),
     .rst_n    (rst_n),

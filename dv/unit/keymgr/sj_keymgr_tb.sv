@@ -116,8 +116,9 @@ module sj_keymgr_tb
   assign twk_gen = twk_rsp.gen;
 
   // Decrypt lane on the reverse-material port
-  sj_aes_dec_lane #(
-      .TagW(8)
+  sj_aes_lane #(
+      .TagW   (8),
+      .Decrypt(1'b1)
   ) u_dec_lane (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -135,9 +136,11 @@ module sj_keymgr_tb
   assign peek_k = u_dut.u_port_enc.u_ram.mem_q[peek_row];
   assign peek_t = u_dut.u_port_twk.u_ram.mem_q[peek_row];
   assign peek_rev = u_dut.u_port_dec.u_ram.mem_q[peek_row];
-  assign peek_flags = {u_dut.slot_state_q[peek_row].valid,
-                       u_dut.slot_state_q[peek_row].closing,
-                       u_dut.slot_state_q[peek_row].key256};
+  assign peek_flags = {
+    u_dut.slot_state_q[peek_row].valid,
+    u_dut.slot_state_q[peek_row].closing,
+    u_dut.slot_state_q[peek_row].key256
+  };
   assign peek_gen = u_dut.slot_state_q[peek_row].gen;
   assign ram_out_k = u_dut.u_port_enc.u_ram.rd_data;
   assign ram_out_t = u_dut.u_port_twk.u_ram.rd_data;

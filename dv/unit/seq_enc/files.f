@@ -8,14 +8,12 @@ rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv
 rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_enc_lane.sv
-rtl/aes/sj_aes_dec_lane.sv
+rtl/aes/sj_aes_lane.sv
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
 rtl/chk/sj_xts_seq_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_enc_lane_chk.sv
-rtl/chk/sj_aes_dec_lane_chk.sv
+rtl/chk/sj_aes_lane_chk.sv
 dv/unit/seq_enc/tb_seq.sv
 --top-module tb_seq

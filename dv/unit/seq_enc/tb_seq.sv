@@ -231,37 +231,21 @@ module tb_seq
     );
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      if (Decrypt) begin : g_dec
-        sj_aes_dec_lane #(
-            .TagW(LaneTagW)
-        ) u_lane (
-            .clk      (clk),
-            .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
-            .out_valid(lane_seq_valid[lane]),
-            .out_block(lane_seq_block[lane]),
-            .out_tag  (lane_seq_tag[lane])
-        );
-      end else begin : g_enc
-        sj_aes_enc_lane #(
-            .TagW(LaneTagW)
-        ) u_lane (
-            .clk      (clk),
-            .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
-            .out_valid(lane_seq_valid[lane]),
-            .out_block(lane_seq_block[lane]),
-            .out_tag  (lane_seq_tag[lane])
-        );
-      end
+      sj_aes_lane #(
+          .TagW   (LaneTagW),
+          .Decrypt(Decrypt)
+      ) u_lane (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (seq_lane_valid[lane]),
+          .in_block (seq_lane_block[lane]),
+          .in_key   (seq_lane_key[lane]),
+          .in_key256(seq_lane_key256[lane]),
+          .in_tag   (seq_lane_tag[lane]),
+          .out_valid(lane_seq_valid[lane]),
+          .out_block(lane_seq_block[lane]),
+          .out_tag  (lane_seq_tag[lane])
+      );
     end
   end
 

@@ -3,9 +3,11 @@ rtl/common/sj_fifo.sv
 rtl/aes/sj_aes_pkg.sv
 rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
+rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv
 rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_enc_lane.sv
+rtl/aes/sj_aes_dec_round.sv
+rtl/aes/sj_aes_lane.sv
 rtl/scope/sj_scope.sv
 rtl/common/sj_gf128_mul.sv
 rtl/tweak/sj_alpha_pow_table.sv
@@ -13,7 +15,7 @@ rtl/tweak/sj_tweak_jump.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/chk/sj_fifo_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_enc_lane_chk.sv
+rtl/chk/sj_aes_lane_chk.sv
 rtl/chk/sj_scope_chk.sv
 rtl/chk/sj_gf128_mul_chk.sv
 rtl/chk/sj_tweak_jump_chk.sv

@@ -250,8 +250,9 @@ module sj_tweak_tb
   assign gen_lane_out_valid[0] = lane_out_valid && lane_out_tag;
   assign gen_lane_out_block[0] = lane_out_block;
 
-  sj_aes_enc_lane #(
-      .TagW(1)
+  sj_aes_lane #(
+      .TagW   (1),
+      .Decrypt(1'b0)
   ) u_tweak_lane (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -266,8 +267,9 @@ module sj_tweak_tb
   );
 
   // Write lane shared with data, tweaks first
-  sj_aes_enc_lane #(
-      .TagW(1)
+  sj_aes_lane #(
+      .TagW   (1),
+      .Decrypt(1'b0)
   ) u_write_lane (
       .clk      (clk),
       .rst_n    (rst_n),

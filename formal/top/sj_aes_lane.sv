@@ -1,11 +1,12 @@
-// Cut forward lane for the top-level proof: the real valid and tag pipeline
-// with the block carried beside the tag and the cipher replaced by a fixed mask,
-// another one for recombined blocks
-module sj_aes_enc_lane
+// Cut lane for the top-level proof, used for both directions: the real valid
+// and tag pipeline with the block carried beside the tag and the cipher
+// replaced by a fixed mask, another one for recombined blocks
+module sj_aes_lane
   import sj_pkg::*;
   import sj_fv_pkg::*;
 #(
-    parameter int TagW = 8
+    parameter int TagW    = 8,
+    parameter bit Decrypt = 1'b0
 ) (
     input  logic              clk,
     input  logic              rst_n,

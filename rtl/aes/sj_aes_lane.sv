@@ -1,12 +1,16 @@
-// Forward AES lane, one block per cycle, AES-128 or AES-256 per block. Each
-// of the 14 rounds takes two stages and expands its round key beside the data
+// AES lane, one block per cycle with AES-128 or AES-256 chosen per block. Each
+// of the 14 rounds takes two stages and steps the key schedule beside the data
 // from the block's own key, so every block leaves exactly LaneLatency cycles
-// after it enters whatever its key size. The lane never stalls.
-module sj_aes_enc_lane
+// after it enters and the lane never stalls. AES-128 blocks finish in round 10
+// and ride through the other four. With Decrypt set the rounds are inverse
+// rounds, and in_key carries the final round key in its low half (for AES-256,
+// round key 13 above it) so that the schedule can run backward.
+module sj_aes_lane
   import sj_pkg::*;
   import sj_aes_pkg::*;
 #(
-    parameter int TagW = 8
+    parameter int TagW    = 8,
+    parameter bit Decrypt = 1'b0
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -49,19 +53,35 @@ module sj_aes_enc_lane
   assign round_key256[0] = in_key256;
 
   for (genvar r = 1; r <= Rounds; r++) begin : g_round
-    sj_aes_enc_round #(
-        .Round(r)
-    ) u_round (
-        .clk       (clk),
-        .sub_enable(stage_enable[2*r-2]),
-        .mix_enable(stage_enable[2*r-1]),
-        .in_state  (round_state[r-1]),
-        .in_key    (round_key[r-1]),
-        .in_key256 (round_key256[r-1]),
-        .out_state (round_state[r]),
-        .out_key   (round_key[r]),
-        .out_key256(round_key256[r])
-    );
+    if (Decrypt) begin : g_cipher
+      sj_aes_dec_round #(
+          .Round(r)
+      ) u_round (
+          .clk       (clk),
+          .sub_enable(stage_enable[2*r-2]),
+          .mix_enable(stage_enable[2*r-1]),
+          .in_state  (round_state[r-1]),
+          .in_key    (round_key[r-1]),
+          .in_key256 (round_key256[r-1]),
+          .out_state (round_state[r]),
+          .out_key   (round_key[r]),
+          .out_key256(round_key256[r])
+      );
+    end else begin : g_cipher
+      sj_aes_enc_round #(
+          .Round(r)
+      ) u_round (
+          .clk       (clk),
+          .sub_enable(stage_enable[2*r-2]),
+          .mix_enable(stage_enable[2*r-1]),
+          .in_state  (round_state[r-1]),
+          .in_key    (round_key[r-1]),
+          .in_key256 (round_key256[r-1]),
+          .out_state (round_state[r]),
+          .out_key   (round_key[r]),
+          .out_key256(round_key256[r])
+      );
+    end
   end
 
   assign out_block = round_state[Rounds];

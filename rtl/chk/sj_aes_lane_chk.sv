@@ -1,5 +1,5 @@
-// Latency checks for sj_aes_dec_lane at its ports
-module sj_aes_dec_lane_chk
+// Latency checks for sj_aes_lane at its ports
+module sj_aes_lane_chk
   import sj_pkg::*;
 #(
     parameter  int TagW   = 8,
@@ -41,9 +41,9 @@ module sj_aes_dec_lane_chk
 
 endmodule
 
-bind sj_aes_dec_lane sj_aes_dec_lane_chk #(
+bind sj_aes_lane sj_aes_lane_chk #(
     .TagW(TagW)
-) u_aes_dec_lane_chk (
+) u_aes_lane_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (in_valid),
