@@ -5,9 +5,11 @@ rtl/common/sj_ready_skid.sv
 rtl/aes/sj_aes_pkg.sv
 rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
+rtl/aes/sj_aes_inv_sbox.sv
 rtl/aes/sj_lane_ctl.sv
 rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_enc_lane.sv
+rtl/aes/sj_aes_dec_round.sv
+rtl/aes/sj_aes_lane.sv
 rtl/scope/sj_scope.sv
 rtl/common/sj_gf128_mul.sv
 rtl/tweak/sj_alpha_pow_table.sv
@@ -19,7 +21,7 @@ rtl/chk/sj_ready_skid_chk.sv
 rtl/chk/sj_skid_order_chk.sv
 rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_enc_lane_chk.sv
+rtl/chk/sj_aes_lane_chk.sv
 rtl/chk/sj_scope_chk.sv
 rtl/chk/sj_gf128_mul_chk.sv
 rtl/chk/sj_tweak_jump_chk.sv
