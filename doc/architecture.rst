@@ -208,11 +208,13 @@ Key read (``*_km_*``)
 
 Lane slot for tweaks (``twk_seq_lane_*``)
    The tweak generator drives ``twk_seq_lane_*`` from flops. In the small
-   build a valid request takes the write lane's input in that same cycle and
-   the sequencer issues no data there. In the large build the same ports feed
-   the tweak generator's own encrypt lane (``g_tweak_lane.u_tweak_lane`` in
-   ``sj_top``). Either way the raw cipher output comes back on
-   ``seq_twk_lane_*`` exactly ``LaneLatency`` cycles later.
+   build a valid request takes the write lane's input in that same cycle
+   through a multiplexer in ``sj_top``, and the write sequencer, which sees
+   only ``twk_seq_lane_valid``, counts its own request of that cycle as not
+   issued. In the large build the same ports feed the tweak generator's own
+   encrypt lane (``g_tweak_lane.u_tweak_lane`` in ``sj_top``). Either way the
+   raw cipher output comes back on ``seq_twk_lane_*`` exactly
+   ``LaneLatency`` cycles later, wired in ``sj_top`` from the lane output.
 
 Alpha jump (``twk_jump_*``, ``jump_twk_*``)
    The tweak generator offers the head of its first-tweak queue to the jump
@@ -227,9 +229,11 @@ Alpha jump (``twk_jump_*``, ``jump_twk_*``)
    run.
 
 Lane input and output (``seq_lane_*``, ``lane_seq_*``)
-   Each sequencer drives the inputs of its direction's lanes on ``seq_lane_*``
-   (valid, block, key, key size and a ``lane_tag_t``) and takes their outputs
-   on ``lane_seq_*``. There is no ready. A valid input leaves the lane exactly
+   Each sequencer drives valid, block, key size and a ``lane_tag_t`` for the
+   lanes of its direction on ``seq_lane_*``, all from its own flops, and
+   takes their outputs on ``lane_seq_*``. The key word goes from
+   ``km_seq_key`` to every lane of the direction without passing the
+   sequencer. There is no ready. A valid input leaves the lane exactly
    ``LaneLatency`` cycles later with its tag. The lanes are instantiated in
    ``sj_top`` rather than in the sequencer, so that the sequencer can be laid
    out as a unit of its own.
@@ -240,8 +244,8 @@ Finished pieces (``seq_cts_*``)
    its output after the post-XOR. A ``hold`` piece carries the output of a
    unit's last full block. A ``tail`` piece carries the tail's bytes as they
    came from the repacker (a tail goes through the lane as a marker with a
-   zero block and a zero key, so that it reaches the lane output after the
-   held block). A ``recomb`` piece carries the recombined block's output,
+   zero block, so that it reaches the lane output after the held block). A
+   ``recomb`` piece carries the recombined block's output,
    always alone on lane 0. ``chunk_last`` marks the chunk's last piece that
    reaches egress.
 
@@ -250,10 +254,11 @@ Recombined block (``cts_seq_recomb_*``)
    last ``16 - b`` bytes of the held block and offers the result with a
    valid/ready handshake, with a fail bit that is set when the held block or
    the tail failed. The sequencer keeps the tweak, slot, generation and key
-   size of the tail it issued last. It takes the recombined block only
-   while it holds an egress credit for it, reads the key in the cycle
-   before, checks it like any piece, XORs the tweak in and issues the block
-   alone on lane 0. After issuing a tail the sequencer issues nothing else
+   size of the tail it issued last. Its ready comes from flops and is high
+   while a tail is out and no recombined block is held. The sequencer XORs
+   the tweak in as it takes the block, issues it alone on lane 0 once the
+   key is at the lane inputs and an egress credit is free, and checks the
+   key like any piece. After issuing a tail the sequencer issues nothing else
    in its direction until the recombined block has entered the lane, and in
    the small build it also leaves the cycle after it empty. A recombined
    block that fails its key check fails the rest of its I/O, as any piece
@@ -503,38 +508,56 @@ XTS lane sequencer
 ~~~~~~~~~~~~~~~~~~
 
 The sequencer is a three-stage pipeline in front of free-running lanes,
-which sit beside it in ``sj_top``.
-Stage 0 takes a group only when it holds a credit for every piece, the tweak
-queue has the entry a ``tq_pop`` group needs, and no tweak-slot request holds
-the issue stage. It pops the queue and reads the tweak record for a chunk's
+which sit beside it in ``sj_top``. It is laid out as a unit of its own, so no
+input port may reach an output port through logic alone. The group and the
+tweak queue entry therefore arrive through a one-entry ready skid each
+(``sj_ready_skid``), whose ready is a flop, and the lane requests, the key
+read and the recombined block's ready are all decided from flops. A beat
+passes the skid in the cycle it arrives unless stage 0 is stalled, so the
+skids add no cycle.
+
+Stage 0 takes a group from its skid only when it holds a credit for every
+piece, the entry skid has the entry a ``tq_pop`` group needs, and stage 1
+can move on. It pops the entry and reads the tweak record for a chunk's
 first group. Stage 1 builds the unit state from that record, or from the
 running state for later groups of the chunk, applies a popped queue entry,
 checks the namespace epoch at a unit start, XORs T and T times alpha into
-the pieces and presents the unit's slot to the key manager. Stage 2 checks
-the key response (valid, not closing, generation and key size) and issues
-into the lanes, and a failed piece enters as zeros with a zero key. A chunk's
-first group that finds its own context's chunk end in stage 2 takes the
-record from there, because the record buffer sees that write only after the
-read. A 28-stage tweak delay line beside each lane supplies the post-XOR. A
-group accepted in cycle ``t`` leaves on ``seq_cts`` in cycle ``t+31``.
+the pieces and reads the unit's key. Stage 2 requests the lanes, and the key
+word answers at the lane inputs in the next cycle straight from the key
+manager. A failed piece enters as a zero block. A chunk's first group that
+finds its own context's chunk end in stage 2 takes the record from there,
+because the record buffer sees that write only after the read. A group
+taken from its skid in cycle ``t`` leaves on ``seq_cts`` in cycle ``t+31``.
 
-A tail enters its lane as a marker with a zero block and a zero key, and
-needs no key of its own. When it issues, a side register keeps its bytes,
-its tweak, its context and its unit's slot, generation, key size, namespace
-and epoch, and at the lane exit the marker picks its bytes up again. From
-that cycle on, stage 2 issues nothing and stage 0 keeps one credit back. We
-read the key for the offered recombined block in one cycle and take it in
-the next, when that cycle brings no tweak request and a credit is left, so
-the block enters lane 0 alone and leaves on ``seq_cts`` 29 cycles after the
-handshake. The small build leaves the following cycle empty as well, for
-``C_m``. A recombined block that fails its key check reports code 13 and
-takes one more cycle, in which every stage holds and we write a failed
-tweak record for its context, set the failed bit of the running state when
-that state is still its I/O's, and fail a group of its context that waits
-in stage 2. Later groups of the I/O then find the failure through the usual
-record and running-state paths. The side register and the take of the
-recombined block sit in their own module, ``sj_seq_steal``, inside
-``sj_xts_seq``.
+Stage 2 issues only when last cycle's key read was of its own slot. We pick
+the read from flops and assume that a planned issue goes ahead, so stage 1
+reads its key while stage 2 issues. In the small build's write direction a
+tweak encryption can take lane 0 in a cycle we planned to issue. The group
+then waits, and when the group behind it has another slot it reads its own
+key again, so one tweak request can delay the pipeline by two cycles. The
+key check (valid, not closing, generation and key size) sees the response in
+the issue cycle. Its result rides the 28-stage delay line beside each lane
+with the tweak and is applied at the post-XOR, where a failed piece leaves as
+zeros. The key manager already zeroes the key word of a slot that is not
+valid or is closing.
+
+A tail enters its lane as a marker with a zero block and needs no key of its
+own. When it issues, a side register keeps its bytes, its tweak, its context
+and its unit's slot, generation, key size, namespace and epoch, and at the
+lane exit the marker picks its bytes up again. From that cycle on, stage 2
+issues nothing, stage 0 keeps one credit back, and we read the tail's key in
+every cycle. The recombined block is taken into a register of its own and
+enters lane 0 alone in the next cycle when a credit is left and no tweak
+request takes the lane. It leaves on ``seq_cts`` 29 cycles after it enters
+the lane, which is 30 cycles after its handshake when nothing holds it. The
+small build leaves the cycle after it empty as well, for ``C_m``. A
+recombined block that fails its key check reports code 13 and takes one more
+cycle, in which every stage holds and we write a failed tweak record for its
+context, set the failed bit of the running state when that state is still
+its I/O's, and fail a group of its context that waits in stage 2. Later
+groups of the I/O then find the failure through the usual record and
+running-state paths. The side register and the recombined block sit in their
+own module, ``sj_seq_steal``, inside ``sj_xts_seq``.
 
 AES lanes
 ~~~~~~~~~

@@ -185,8 +185,6 @@ module sj_top
   err_rpt_t                                        twk_reg_err;
   logic           [          1:0]                  seq_reg_err_valid;
   err_rpt_t       [          1:0]                  seq_reg_err;
-  logic           [          1:0]                  unused_twk_lane_valid;
-  logic           [          1:0][     BlockW-1:0] unused_twk_lane_block;
 
   // Key manager
   logic                                            reg_km_load_start;
@@ -260,9 +258,13 @@ module sj_top
   for (genvar dir = 0; dir < 2; dir++) begin : g_dir
     logic      [Lanes-1:0]             seq_lane_valid;
     logic      [Lanes-1:0][BlockW-1:0] seq_lane_block;
-    logic      [Lanes-1:0][  KeyW-1:0] seq_lane_key;
     logic      [Lanes-1:0]             seq_lane_key256;
     lane_tag_t [Lanes-1:0]             seq_lane_tag;
+    logic      [Lanes-1:0]             lane_in_valid;
+    logic      [Lanes-1:0][BlockW-1:0] lane_in_block;
+    logic      [Lanes-1:0][  KeyW-1:0] lane_in_key;
+    logic      [Lanes-1:0]             lane_in_key256;
+    lane_tag_t [Lanes-1:0]             lane_in_tag;
     logic      [Lanes-1:0]             lane_seq_valid;
     logic      [Lanes-1:0][BlockW-1:0] lane_seq_block;
     lane_tag_t [Lanes-1:0]             lane_seq_tag;
@@ -294,12 +296,14 @@ module sj_top
         .ing_reg_err       (ing_reg_err[dir])
     );
 
+    localparam bit TweakSlot = (Lanes == 1) && (dir == DirEnc);
+
     sj_xts_seq #(
         .Lanes    (Lanes),
         .NumCtx   (NumCtx),
         .NumNs    (NumNs),
         .Decrypt  (dir == DirDec),
-        .TweakSlot((Lanes == 1) && (dir == DirEnc))
+        .TweakSlot(TweakSlot)
     ) u_seq (
         .clk                 (clk),
         .rst_n               (rst_n),
@@ -320,15 +324,9 @@ module sj_top
         .km_seq_key          (km_seq_key[dir]),
         .scope_seq_enable    (scope_seq_enable),
         .scope_seq_epoch     (scope_seq_epoch),
-        .twk_seq_lane_valid  ((dir == DirEnc) && twk_seq_lane_valid),
-        .twk_seq_lane_block  (twk_seq_lane_block),
-        .twk_seq_lane_key    (twk_seq_lane_key),
-        .twk_seq_lane_key256 (twk_seq_lane_key256),
-        .seq_twk_lane_valid  (unused_twk_lane_valid[dir]),
-        .seq_twk_lane_block  (unused_twk_lane_block[dir]),
+        .twk_seq_lane_valid  (TweakSlot && twk_seq_lane_valid),
         .seq_lane_valid      (seq_lane_valid),
         .seq_lane_block      (seq_lane_block),
-        .seq_lane_key        (seq_lane_key),
         .seq_lane_key256     (seq_lane_key256),
         .seq_lane_tag        (seq_lane_tag),
         .lane_seq_valid      (lane_seq_valid),
@@ -346,6 +344,34 @@ module sj_top
         .seq_reg_err         (seq_reg_err[dir])
     );
 
+    // Lane inputs. The key comes from the key manager without passing the
+    // sequencer, and a tweak encryption from the generator takes the small
+    // build's write lane ahead of the sequencer, so that neither crosses it
+    // through logic alone. Only this multiplexer sits between the units.
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_in
+      always_comb begin
+        lane_in_valid[lane] = seq_lane_valid[lane];
+        lane_in_block[lane] = seq_lane_block[lane];
+        lane_in_key[lane] = km_seq_key[dir].key;
+        lane_in_key256[lane] = seq_lane_key256[lane];
+        lane_in_tag[lane] = seq_lane_tag[lane];
+        if (TweakSlot && (lane == 0) && twk_seq_lane_valid) begin
+          lane_in_valid[lane] = 1'b1;
+          lane_in_block[lane] = twk_seq_lane_block;
+          lane_in_key[lane] = twk_seq_lane_key;
+          lane_in_key256[lane] = twk_seq_lane_key256;
+          lane_in_tag[lane] = '0;
+          lane_in_tag[lane].tweak = 1'b1;
+        end
+      end
+    end
+
+    // Raw tweak encryptions go back to the generator
+    if (TweakSlot) begin : g_tweak_return
+      assign seq_twk_lane_valid = lane_seq_valid[0] && lane_seq_tag[0].tweak;
+      assign seq_twk_lane_block = lane_seq_block[0];
+    end
+
     // AES lanes of the direction
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       if (dir == DirDec) begin : g_dec
@@ -354,11 +380,11 @@ module sj_top
         ) u_lane (
             .clk      (clk),
             .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
+            .in_valid (lane_in_valid[lane]),
+            .in_block (lane_in_block[lane]),
+            .in_key   (lane_in_key[lane]),
+            .in_key256(lane_in_key256[lane]),
+            .in_tag   (lane_in_tag[lane]),
             .out_valid(lane_seq_valid[lane]),
             .out_block(lane_seq_block[lane]),
             .out_tag  (lane_seq_tag[lane])
@@ -369,11 +395,11 @@ module sj_top
         ) u_lane (
             .clk      (clk),
             .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
+            .in_valid (lane_in_valid[lane]),
+            .in_block (lane_in_block[lane]),
+            .in_key   (lane_in_key[lane]),
+            .in_key256(lane_in_key256[lane]),
+            .in_tag   (lane_in_tag[lane]),
             .out_valid(lane_seq_valid[lane]),
             .out_block(lane_seq_block[lane]),
             .out_tag  (lane_seq_tag[lane])
@@ -424,10 +450,7 @@ module sj_top
 
   // Tweak encryptions take a slot in the write lane in the small build and a
   // lane of their own in the large build
-  if (Lanes == 1) begin : g_write_lane
-    assign seq_twk_lane_valid = unused_twk_lane_valid[DirEnc];
-    assign seq_twk_lane_block = unused_twk_lane_block[DirEnc];
-  end else begin : g_tweak_lane
+  if (Lanes > 1) begin : g_tweak_lane
     logic unused_tweak_lane_tag;
 
     sj_aes_enc_lane #(

@@ -11,14 +11,15 @@ module sj_xts_seq_chk
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      live_q,
-    input logic                                      ing_seq_valid,
     input logic                                      seq_ing_ready,
-    input group_t                                    ing_seq_group,
+    input logic                                      beat_valid,
+    input group_t                                    take_group,
     input logic                                      accept,
     input logic       [     CreditW-1:0]             piece_count,
-    input logic                                      twk_seq_tq_valid,
     input logic                                      seq_twk_tq_ready,
-    input tweak_ent_t                                twk_seq_tq,
+    input logic                                      entry_valid,
+    input logic                                      entry_take,
+    input tweak_ent_t                                entry_head,
     input logic                                      seq_twk_init_ready,
     input logic                                      write_back_now,
     input logic                                      rec_wr_ready,
@@ -27,7 +28,9 @@ module sj_xts_seq_chk
     input logic                                      cts_seq_credit,
     input logic                                      recomb_take,
     input logic                                      recomb_piece_fail,
+    input logic                                      recomb_held,
     input logic                                      cts_seq_recomb_valid,
+    input logic                                      seq_cts_recomb_ready,
     input logic                                      wait_q,
     input logic                                      tail_issue,
     input logic       [       SlotW-1:0]             recomb_slot,
@@ -38,10 +41,8 @@ module sj_xts_seq_chk
     input logic       [       Lanes-1:0]             issue_valid,
     input logic       [       Lanes-1:0]             lane_in_valid,
     input logic       [       Lanes-1:0][BlockW-1:0] lane_in_block,
-    input logic       [       Lanes-1:0][  KeyW-1:0] lane_in_key,
     input lane_tag_t  [       Lanes-1:0]             lane_in_tag,
     input logic                                      twk_seq_lane_valid,
-    input logic                                      seq_twk_lane_valid,
     input logic       [       Lanes-1:0]             seq_cts_valid,
     input seq_piece_t [       Lanes-1:0]             seq_cts_piece
 );
@@ -51,20 +52,22 @@ module sj_xts_seq_chk
   // Nothing is taken before the first cycle out of reset
   quiet_until_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !live_q |-> !seq_ing_ready && !seq_twk_init_ready);
+    !live_q |-> !seq_ing_ready && !seq_twk_tq_ready && !seq_twk_init_ready);
 
-  // Tweak queue pops
-  pop_only_with_group :
+  // Tweak queue entries, taken from the skid with their groups
+  take_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> beat_valid);
+
+  entry_only_with_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_twk_tq_ready == (ing_seq_valid && seq_ing_ready && ing_seq_group.tq_pop));
+    entry_take == (accept && take_group.tq_pop));
 
-  pop_only_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_twk_tq_ready |-> twk_seq_tq_valid);
+  entry_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> entry_valid);
 
-  pop_matches_group :
+  entry_matches_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_twk_tq_ready |-> (twk_seq_tq.ctx == ing_seq_group.ctx)
-        && (twk_seq_tq.unit == ing_seq_group.unit));
+    entry_take |-> (entry_head.ctx == take_group.ctx) && (entry_head.unit == take_group.unit));
 
   // Credits
   credit_bound :
@@ -86,6 +89,18 @@ module sj_xts_seq_chk
   // Stealing: one tail at a time, and its recombined block issues alone
   recomb_only_after_tail :
   assert property (@(posedge clk) disable iff (!rst_n) cts_seq_recomb_valid |-> wait_q);
+
+  recomb_held_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) recomb_held |-> wait_q);
+
+  recomb_ready_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cts_recomb_ready |-> recomb_held);
+
+  recomb_ready_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cts_recomb_ready |=> !seq_cts_recomb_ready);
+
+  recomb_take_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) recomb_take |-> recomb_held);
 
   no_tail_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> !tail_issue);
@@ -124,10 +139,16 @@ module sj_xts_seq_chk
       seq_km_slot
   ) == issue_slot));
 
-  // Lane inputs
+  // Lane requests
   if (TweakSlot) begin : g_slot_priority
     one_input_per_lane :
     assert property (@(posedge clk) disable iff (!rst_n) twk_seq_lane_valid |-> !issue_valid[0]);
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_request
+    request_issues :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[lane] |-> lane_in_valid[lane] && !lane_in_tag[lane].recomb);
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -138,13 +159,13 @@ module sj_xts_seq_chk
 
     tail_marker_is_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lane_in_valid[lane] && lane_in_tag[lane].tail
-          |-> (lane_in_block[lane] == '0) && (lane_in_key[lane] == '0));
+      lane_in_valid[lane] && lane_in_tag[lane].tail |-> lane_in_block[lane] == '0);
 
+    // A key check failure is found as the piece issues and applied at the
+    // lane output, so only failures known before issue zero the block here
     failed_piece_is_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lane_in_valid[lane] && lane_in_tag[lane].fail
-          |-> (lane_in_block[lane] == '0) && (lane_in_key[lane] == '0));
+      lane_in_valid[lane] && lane_in_tag[lane].fail |-> lane_in_block[lane] == '0);
 
     short_output_fails :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,38 +196,19 @@ module sj_xts_seq_chk
     end
   end
 
-  // Tweak slot results come back after exactly the lane latency
-  if (TweakSlot) begin : g_tweak_slot
-    logic [LaneLatency-1:0] request_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        request_q <= '0;
-      end else begin
-        request_q <= {request_q[LaneLatency-2:0], twk_seq_lane_valid};
-      end
-    end
-
-    tweak_result_timing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      seq_twk_lane_valid == request_q[LaneLatency-1]);
-  end else begin : g_no_tweak_slot
-    no_tweak_result :
-    assert property (@(posedge clk) disable iff (!rst_n) !seq_twk_lane_valid);
-  end
-
 endmodule
 
 bind sj_xts_seq sj_xts_seq_chk #(
     .Lanes    (Lanes),
     .TweakSlot(TweakSlot)
 ) u_xts_seq_chk (
+    .take_group    (beat.group),
+    .recomb_held   (u_steal.recomb_held_q),
     .issue_key_need(s2_q.key_need),
     .issue_slot    (s2_q.slot),
     .recomb_slot   (side_rec_q.slot),
     .lane_in_valid (seq_lane_valid),
     .lane_in_block (seq_lane_block),
-    .lane_in_key   (seq_lane_key),
     .lane_in_tag   (seq_lane_tag),
     .*
 );

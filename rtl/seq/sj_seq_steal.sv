@@ -1,9 +1,8 @@
 // Ciphertext-stealing side of the XTS sequencer. When stage 2 issues a unit's
-// tail we keep its bytes, context and unit record in one side register and
-// wait for the recombined block from the stealing unit. We read the block's
-// key in the cycle before we take it, take it only with a free egress credit,
-// and hold a key failure on it for one cycle so the sequencer can write it
-// into the tweak record.
+// tail we keep its bytes, context and unit record in one side register, and
+// the recombined block that comes back for it waits in a register of its own
+// until its key is at the lane inputs and a credit is free. A key failure on
+// it is held for one cycle so that the sequencer can write it into the record.
 module sj_seq_steal
   import sj_pkg::*;
 #(
@@ -22,19 +21,22 @@ module sj_seq_steal
     input logic       [Lanes-1:0][BlockW-1:0] issue_block,
 
     // Recombined block from the stealing unit
-    input logic                  cts_seq_recomb_valid,
-    input logic     [BlockW-1:0] cts_seq_recomb_block,
-    input logic                  cts_seq_recomb_fail,
-    input logic                  credit_free,
-    input logic                  tweak_busy,
-    input key_rsp_t              km_seq_key,
+    input  logic                  cts_seq_recomb_valid,
+    output logic                  seq_cts_recomb_ready,
+    input  logic     [BlockW-1:0] cts_seq_recomb_block,
+    input  logic                  cts_seq_recomb_fail,
+    input  logic                  credit_free,
+    input  logic                  key_here,
+    input  logic                  lane_taken,
+    input  key_rsp_t              km_seq_key,
 
-    // Take and key read of the recombined block
+    // Take of the recombined block
     output logic              wait_q,
     output logic              gap_q,
-    output logic              recomb_rd,
+    output logic              recomb_plan,
     output logic              recomb_take,
     output logic              recomb_key_fail,
+    output logic              recomb_key_bad,
     output logic              recomb_piece_fail,
     output logic              recomb_fail_q,
     output logic [BlockW-1:0] recomb_pre_q,
@@ -46,8 +48,10 @@ module sj_seq_steal
     output logic       [BlockW-1:0] side_tail_q
 );
 
-  logic recomb_rd_q;
-  logic recomb_key_ok;
+  logic recomb_held_q;
+  logic recomb_acked_q;
+  logic recomb_cts_fail_q;
+  logic recomb_in;
   logic unused_key;
 
   // Tail side register. Only one tail is out at a time, so one register
@@ -71,14 +75,28 @@ module sj_seq_steal
     side_fail_rec.failed = 1'b1;
   end
 
-  // Recombined block. A tweak request on lane 0 or a missing credit puts the
-  // take off by a cycle.
-  assign recomb_take = wait_q && cts_seq_recomb_valid && recomb_rd_q && credit_free && !tweak_busy;
-  assign recomb_rd = wait_q && cts_seq_recomb_valid && !recomb_take;
-  assign recomb_key_ok = km_seq_key.valid && !km_seq_key.closing
-      && (km_seq_key.gen == side_rec_q.gen) && (km_seq_key.key256 == side_rec_q.key256);
-  assign recomb_key_fail = recomb_take && !cts_seq_recomb_fail && !recomb_key_ok;
-  assign recomb_piece_fail = cts_seq_recomb_fail || !recomb_key_ok;
+  // Recombined block register. We copy the offer in the first cycle it is
+  // valid and raise ready from the register in the next, which the stealing
+  // unit allows because an offer stays unchanged until its handshake. So the
+  // ready comes from a flop and is still never high without a valid.
+  assign recomb_in = wait_q && !recomb_held_q && cts_seq_recomb_valid;
+  assign seq_cts_recomb_ready = recomb_held_q && !recomb_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (recomb_in) begin
+      recomb_pre_q <= cts_seq_recomb_block ^ side_rec_q.tweak;
+      recomb_cts_fail_q <= cts_seq_recomb_fail;
+    end
+  end
+
+  // Take. The plan comes from flops and drives the lane request, and a tweak
+  // encryption on lane 0 puts the take itself off by a cycle.
+  assign recomb_plan = recomb_held_q && key_here && credit_free;
+  assign recomb_take = recomb_plan && !lane_taken;
+  assign recomb_piece_fail = recomb_cts_fail_q;
+  assign recomb_key_bad = !km_seq_key.valid || km_seq_key.closing
+      || (km_seq_key.gen != side_rec_q.gen) || (km_seq_key.key256 != side_rec_q.key256);
+  assign recomb_key_fail = recomb_take && !recomb_cts_fail_q && recomb_key_bad;
 
   // The key itself goes straight into the lane
   assign unused_key = ^km_seq_key.key;
@@ -87,7 +105,8 @@ module sj_seq_steal
     if (!rst_n) begin
       wait_q <= 1'b0;
       gap_q <= 1'b0;
-      recomb_rd_q <= 1'b0;
+      recomb_held_q <= 1'b0;
+      recomb_acked_q <= 1'b0;
       recomb_fail_q <= 1'b0;
     end else begin
       if (tail_issue) begin
@@ -95,15 +114,18 @@ module sj_seq_steal
       end else if (recomb_take) begin
         wait_q <= 1'b0;
       end
+      if (recomb_in) begin
+        recomb_held_q <= 1'b1;
+      end else if (recomb_take) begin
+        recomb_held_q <= 1'b0;
+      end
+      if (recomb_take) begin
+        recomb_acked_q <= 1'b0;
+      end else if (seq_cts_recomb_ready) begin
+        recomb_acked_q <= 1'b1;
+      end
       gap_q <= (Lanes == 1) && recomb_take;
-      recomb_rd_q <= recomb_rd;
       recomb_fail_q <= recomb_key_fail;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (recomb_rd) begin
-      recomb_pre_q <= cts_seq_recomb_block ^ side_rec_q.tweak;
     end
   end
 

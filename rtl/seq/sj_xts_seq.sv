@@ -1,12 +1,9 @@
-// XTS lane sequencer of one direction. A group is taken in stage 0, where its
-// egress credits and tweak queue entry are claimed and the tweak record is read
-// for a chunk's first group. Stage 1 settles the unit state (record, queue
-// entry, scope check), reads the key and XORs the tweak in, and stage 2 checks
-// the key response and issues into the lanes, which sit beside us in sj_top.
-// The tweak rides a delay line beside each lane and is XORed again at the lane
-// output. A unit's tail goes through the lane as an empty marker while we keep
-// its bytes, and the recombined block that the stealing unit sends back is
-// issued alone on lane 0 before anything else of the direction.
+// XTS lane sequencer of one direction. Stage 0 takes a group from its ready
+// skid with its credits and tweak queue entry, stage 1 settles the unit state,
+// reads the key and XORs the tweak in, and stage 2 issues into the lanes in
+// sj_top, which take the key straight from the key manager. The tweak and the
+// key check ride a delay line beside each lane and are applied at its output,
+// and a unit's tail passes as an empty marker ahead of its recombined block.
 module sj_xts_seq
   import sj_pkg::*;
 #(
@@ -38,7 +35,7 @@ module sj_xts_seq
     input  logic       [CtxW-1:0] twk_seq_init_ctx,
     input  tweak_rec_t            twk_seq_init_rec,
 
-    // Key read, one cycle ahead of issue
+    // Key read, answered in the next cycle at the lane inputs
     output logic                 seq_km_rd,
     output logic     [SlotW-1:0] seq_km_slot,
     input  key_rsp_t             km_seq_key,
@@ -47,18 +44,12 @@ module sj_xts_seq
     input logic [NumNs-1:0]             scope_seq_enable,
     input logic [NumNs-1:0][EpochW-1:0] scope_seq_epoch,
 
-    // Tweak encryptions riding the lane, used when TweakSlot is set
-    input  logic              twk_seq_lane_valid,
-    input  logic [BlockW-1:0] twk_seq_lane_block,
-    input  logic [  KeyW-1:0] twk_seq_lane_key,
-    input  logic              twk_seq_lane_key256,
-    output logic              seq_twk_lane_valid,
-    output logic [BlockW-1:0] seq_twk_lane_block,
+    // A tweak encryption takes lane 0 in this cycle, used when TweakSlot is set
+    input logic twk_seq_lane_valid,
 
     // Lane requests and results
     output logic      [Lanes-1:0]             seq_lane_valid,
     output logic      [Lanes-1:0][BlockW-1:0] seq_lane_block,
-    output logic      [Lanes-1:0][  KeyW-1:0] seq_lane_key,
     output logic      [Lanes-1:0]             seq_lane_key256,
     output lane_tag_t [Lanes-1:0]             seq_lane_tag,
     input  logic      [Lanes-1:0]             lane_seq_valid,
@@ -94,6 +85,12 @@ module sj_xts_seq
     logic                fail;
     logic [ErrCodeW-1:0] code;
   } entry_t;
+
+  typedef struct packed {
+    group_t             group;
+    logic [Lanes-1:0]   lane_valid;
+    piece_t [Lanes-1:0] piece;
+  } ingress_beat_t;
 
   typedef struct packed {
     group_t             group;
@@ -136,6 +133,15 @@ module sj_xts_seq
   logic tweak_ok;
   logic [CreditCountW-1:0] credit_q;
 
+  logic beat_in_ready;
+  logic beat_valid;
+  ingress_beat_t beat_in;
+  ingress_beat_t beat;
+  logic entry_in_ready;
+  logic entry_valid;
+  logic entry_take;
+  tweak_ent_t entry_head;
+
   logic s1_valid_q;
   stage1_t s1_q;
   logic s2_valid_q;
@@ -163,6 +169,7 @@ module sj_xts_seq
   logic ns_in_range;
   logic [NsIndexW-1:0] ns_index;
   logic scope_ok;
+  logic base_failed_raw;
   logic pre_fail_raw;
   logic pre_fail;
   logic entry_fail;
@@ -176,12 +183,22 @@ module sj_xts_seq
   logic [BlockW-1:0] next_tweak;
   logic [CreditW-1:0] s1_count;
 
+  logic lane_taken;
+  logic key_rd_q;
+  logic [SlotW-1:0] key_slot_q;
+  logic s2_key_here;
+  logic issue_plan;
+  logic s1_read;
+  logic s2_read;
+  logic side_read;
+
   logic [Lanes-1:0] issue_valid;
   logic [Lanes-1:0] issue_tail;
   logic [Lanes-1:0] issue_fail;
   logic [Lanes-1:0][BlockW-1:0] issue_tweak;
   logic [Lanes-1:0][BlockW-1:0] issue_block;
   logic [Lanes-1:0][BlockW-1:0] lane_out_tweak;
+  logic [Lanes-1:0] lane_out_key_fail;
 
   logic [Lanes-1:0] eg_valid_q;
   seq_piece_t [Lanes-1:0] eg_piece_q;
@@ -195,9 +212,10 @@ module sj_xts_seq
   logic wait_q;
   logic gap_q;
   logic recomb_fail_q;
-  logic recomb_rd;
+  logic recomb_plan;
   logic recomb_take;
   logic recomb_key_fail;
+  logic recomb_key_bad;
   logic recomb_piece_fail;
   logic [BlockW-1:0] recomb_pre_q;
   logic [CtxW-1:0] side_ctx_q;
@@ -208,6 +226,7 @@ module sj_xts_seq
   logic s2_poison;
   logic [Lanes-1:0] line_in_valid;
   logic [Lanes-1:0][BlockW-1:0] line_in_tweak;
+  logic [Lanes-1:0] line_in_key_fail;
   logic err_valid_q;
   err_rpt_t err_q;
   logic s2_report;
@@ -222,30 +241,65 @@ module sj_xts_seq
     end
   end
 
-  // Stage 0: credits, tweak queue and the tweak slot decide the handshake.
-  // A tweak request takes the lanes from a group waiting in stage 2, so the
-  // whole pipeline holds for that cycle. So does a tail waiting for its
-  // recombined block, and the cycle after a recombined block that failed its
-  // key check, in which we write the failure into the tweak record.
-  assign advance = !(TweakSlot && twk_seq_lane_valid && s2_valid_q)
-      && !((wait_q || gap_q) && s2_valid_q) && !recomb_fail_q;
+  // Ingress and tweak queue skids. Both readies come from flops, so neither
+  // neighbour sees our stalls or its own valid in the same cycle.
+  assign beat_in.group = ing_seq_group;
+  assign beat_in.lane_valid = ing_seq_lane_valid;
+  assign beat_in.piece = ing_seq_piece;
+
+  sj_ready_skid #(
+      .Width($bits(ingress_beat_t))
+  ) u_beat_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (live_q && ing_seq_valid),
+      .in_ready (beat_in_ready),
+      .in_data  (beat_in),
+      .out_valid(beat_valid),
+      .out_ready(accept),
+      .out_data (beat)
+  );
+
+  assign seq_ing_ready = live_q && beat_in_ready;
+
+  sj_ready_skid #(
+      .Width($bits(tweak_ent_t))
+  ) u_entry_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (live_q && twk_seq_tq_valid),
+      .in_ready (entry_in_ready),
+      .in_data  (twk_seq_tq),
+      .out_valid(entry_valid),
+      .out_ready(entry_take),
+      .out_data (entry_head)
+  );
+
+  assign seq_twk_tq_ready = live_q && entry_in_ready;
+
+  // The entry's context and unit are checked against the group by the checker
+  assign unused_entry_id = ^{entry_head.ctx, entry_head.unit};
+
+  // Stage 0: credits and the tweak queue decide the take. A tweak encryption
+  // on lane 0 holds the whole pipeline for that cycle, and so do a tail
+  // waiting for its recombined block, the cycle after a recombined block on
+  // one lane, and the cycle after one that failed its key check, in which we
+  // write the failure into the tweak record.
+  assign lane_taken = TweakSlot && twk_seq_lane_valid;
+  assign advance = s2_valid_q ? (issue_plan && !lane_taken) : !recomb_fail_q;
 
   always_comb begin
     piece_count = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      piece_count = piece_count + CreditW'(ing_seq_lane_valid[lane]);
+      piece_count = piece_count + CreditW'(beat.lane_valid[lane]);
     end
   end
 
   // While a tail waits we keep one credit back for its recombined block
   assign credit_ok = credit_q >= CreditCountW'(piece_count) + CreditCountW'(wait_q);
-  assign tweak_ok = !(ing_seq_valid && ing_seq_group.tq_pop) || twk_seq_tq_valid;
-  assign seq_ing_ready = live_q && advance && credit_ok && tweak_ok;
-  assign accept = ing_seq_valid && seq_ing_ready;
-  assign seq_twk_tq_ready = accept && ing_seq_group.tq_pop;
-
-  // The entry's context and unit are checked against the group by the checker
-  assign unused_entry_id = ^{twk_seq_tq.ctx, twk_seq_tq.unit};
+  assign tweak_ok = !beat.group.tq_pop || entry_valid;
+  assign accept = beat_valid && advance && credit_ok && tweak_ok;
+  assign entry_take = accept && beat.group.tq_pop;
 
   // Egress credits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,26 +322,28 @@ module sj_xts_seq
   end
 
   always_ff @(posedge clk) begin
-    if (advance && accept) begin
-      s1_q.group      <= ing_seq_group;
-      s1_q.lane_valid <= ing_seq_lane_valid;
-      s1_q.piece      <= ing_seq_piece;
+    if (accept) begin
+      s1_q.group      <= beat.group;
+      s1_q.lane_valid <= beat.lane_valid;
+      s1_q.piece      <= beat.piece;
     end
-    if (advance && seq_twk_tq_ready) begin
-      s1_q.entry.tweak  <= twk_seq_tq.tweak;
-      s1_q.entry.slot   <= twk_seq_tq.slot;
-      s1_q.entry.gen    <= twk_seq_tq.gen;
-      s1_q.entry.key256 <= twk_seq_tq.key256;
-      s1_q.entry.fail   <= twk_seq_tq.fail;
-      s1_q.entry.code   <= twk_seq_tq.code;
+    if (entry_take) begin
+      s1_q.entry.tweak  <= entry_head.tweak;
+      s1_q.entry.slot   <= entry_head.slot;
+      s1_q.entry.gen    <= entry_head.gen;
+      s1_q.entry.key256 <= entry_head.key256;
+      s1_q.entry.fail   <= entry_head.fail;
+      s1_q.entry.code   <= entry_head.code;
     end
   end
 
   // Tweak record. Our chunk-end writes and recombined-block failures go ahead
   // of the generator's initial writes, one write a cycle, so the buffer never
-  // refuses ours.
+  // refuses ours. The generator is held off for as long as a chunk end waits
+  // in stage 2, because whether it issues in this cycle is not known in time.
   assign write_back_now = advance && s2_valid_q && s2_q.write_back;
-  assign seq_twk_init_ready = live_q && rec_wr_ready && !write_back_now && !recomb_fail_q;
+  assign seq_twk_init_ready = live_q && rec_wr_ready && !(s2_valid_q && s2_q.write_back)
+      && !recomb_fail_q;
   assign rec_rd_data = tweak_rec_t'(rec_rd_bits);
 
   sj_rec_wbuf #(
@@ -301,8 +357,8 @@ module sj_xts_seq
       .wr_ready   (rec_wr_ready),
       .wr_ctx     (write_back_now ? s2_q.ctx : (recomb_fail_q ? side_ctx_q : twk_seq_init_ctx)),
       .wr_data    (write_back_now ? rec_out : (recomb_fail_q ? side_fail_rec : twk_seq_init_rec)),
-      .rd_en      (accept && ing_seq_group.chunk_first && !ing_seq_group.idle),
-      .rd_ctx     (ing_seq_group.ctx),
+      .rd_en      (accept && beat.group.chunk_first && !beat.group.idle),
+      .rd_ctx     (beat.group.ctx),
       .rd_data    (rec_rd_bits),
       .rd_consume (advance && s1_valid_q && s1_q.group.chunk_first && !s1_q.group.idle),
       .snoop_valid(unused_snoop_valid),
@@ -344,8 +400,11 @@ module sj_xts_seq
       && (scope_seq_epoch[ns_index] == base_rec.epoch);
 
   // Failures. A framing failure on one piece carries on to the pieces behind it.
-  assign pre_fail_raw = base_rec.failed || s1_q.group.fail;
-  assign pre_fail = pre_fail_raw || key_fail_forward;
+  // The raw flag leaves out this cycle's key check, which is only for the key read.
+  assign base_failed_raw = s1_q.group.chunk_first
+      ? ((s2_same_ctx && s2_q.write_back) ? s2_q.rec.failed : rec_rd_data.failed) : unit_q.failed;
+  assign pre_fail_raw = base_failed_raw || s1_q.group.fail;
+  assign pre_fail = base_rec.failed || s1_q.group.fail || key_fail_forward;
   assign entry_fail = s1_q.group.tq_pop && s1_q.entry.fail;
   assign scope_fail = s1_q.group.unit_begin && !scope_ok;
   assign unit_fail = pre_fail || entry_fail || scope_fail;
@@ -356,7 +415,7 @@ module sj_xts_seq
     logic running_raw;
     logic short;
     running = unit_fail || s1_q.group.idle;
-    running_raw = pre_fail_raw || entry_fail || scope_fail || s1_q.group.idle;
+    running_raw = pre_fail_raw || entry_fail || s1_q.group.idle;
     sticky_fail = unit_fail;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (s1_q.lane_valid[lane] && s1_q.piece[lane].fail) begin
@@ -370,8 +429,9 @@ module sj_xts_seq
     end
   end
 
-  // The key read ignores a key failure forwarded from stage 2, which keeps the
-  // key response out of the read strobe's path. A tail needs no key.
+  // The key read leaves out the scope check and the key check of stage 2,
+  // which come from ports, so it may fetch a key that a failed unit does not
+  // use. A tail needs no key.
   always_comb begin
     key_read_raw = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -490,14 +550,41 @@ module sj_xts_seq
     end
   end
 
-  // Key read for the group that issues next cycle, or for a recombined block
-  assign seq_km_rd = recomb_rd || (advance ? (s1_valid_q && !s1_q.group.idle && key_read_raw)
-      : (s2_valid_q && s2_q.key_need));
-  assign seq_km_slot = recomb_rd ? side_rec_q.slot : (advance ? unit_rec.slot : s2_q.slot);
+  // Key reads. The key answers at the lane inputs one cycle after its read,
+  // so stage 2 issues only when last cycle's read was of its slot. We decide
+  // the read from flops alone and assume that a planned issue goes ahead. A
+  // tweak encryption that takes the lane instead can cost a second cycle,
+  // when the group behind needs another slot and stage 2 reads its key again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_rd_q <= 1'b0;
+    end else begin
+      key_rd_q <= seq_km_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_km_rd) begin
+      key_slot_q <= seq_km_slot;
+    end
+  end
+
+  assign s2_key_here = key_rd_q && (key_slot_q == s2_q.slot);
+  assign issue_plan = s2_valid_q && !wait_q && !gap_q && !recomb_fail_q
+      && (s2_key_here || !s2_q.key_need);
+
+  // While a tail waits we read its unit's key in every cycle, so that it is
+  // there when the recombined block arrives. Only a recombined block that
+  // cannot lose the lane lets the read go to stage 2 in its own cycle.
+  assign side_read = wait_q && !(!TweakSlot && recomb_plan);
+  assign s1_read = !side_read && s1_valid_q && !s1_q.group.idle && key_read_raw
+      && (!s2_valid_q || issue_plan) && !recomb_fail_q;
+  assign s2_read = !side_read && !s1_read && s2_valid_q && s2_q.key_need;
+  assign seq_km_rd = side_read || s1_read || s2_read;
+  assign seq_km_slot = side_read ? side_rec_q.slot : (s1_read ? unit_rec.slot : s2_q.slot);
 
   // Tail and recombined block
   assign tail_issue = advance && s2_valid_q && s2_q.has_tail;
-  assign seq_cts_recomb_ready = recomb_take;
 
   // The recombined block's key check reads the rest of the side record
   assign unused_side_rec = ^{side_rec_q.gen, side_rec_q.failed, side_rec_q.ns, side_rec_q.epoch};
@@ -515,16 +602,19 @@ module sj_xts_seq
       .issue_tweak         (issue_tweak),
       .issue_block         (issue_block),
       .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
       .cts_seq_recomb_block(cts_seq_recomb_block),
       .cts_seq_recomb_fail (cts_seq_recomb_fail),
       .credit_free         (credit_q != '0),
-      .tweak_busy          (TweakSlot && twk_seq_lane_valid),
+      .key_here            (key_rd_q && (key_slot_q == side_rec_q.slot)),
+      .lane_taken          (lane_taken),
       .km_seq_key          (km_seq_key),
       .wait_q              (wait_q),
       .gap_q               (gap_q),
-      .recomb_rd           (recomb_rd),
+      .recomb_plan         (recomb_plan),
       .recomb_take         (recomb_take),
       .recomb_key_fail     (recomb_key_fail),
+      .recomb_key_bad      (recomb_key_bad),
       .recomb_piece_fail   (recomb_piece_fail),
       .recomb_fail_q       (recomb_fail_q),
       .recomb_pre_q        (recomb_pre_q),
@@ -534,40 +624,38 @@ module sj_xts_seq
       .side_tail_q         (side_tail_q)
   );
 
-  // Issue, with the tweak slot ahead of data on lane 0. A tail enters as an
-  // empty marker with a zero key.
+  // Lane requests, from flops only. In the small build's write direction a
+  // tweak encryption takes lane 0 ahead of us in sj_top, and then nothing of
+  // ours counts as issued. A tail enters as an empty marker.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic piece_fail;
-    logic marker;
+    logic recomb_here;
 
+    assign recomb_here = (lane == 0) && recomb_plan;
     assign issue_valid[lane] = advance && s2_valid_q && s2_q.lane_valid[lane];
-    assign piece_fail = s2_q.lane[lane].fail || s2_key_fail;
-    assign marker = piece_fail || s2_q.lane[lane].tail;
     assign issue_tail[lane] = s2_q.lane_valid[lane] && s2_q.lane[lane].tail;
-    assign issue_fail[lane] = piece_fail;
+    assign issue_fail[lane] = s2_q.lane[lane].fail || s2_key_fail;
     assign issue_tweak[lane] = s2_q.lane[lane].tweak;
     assign issue_block[lane] = s2_q.lane[lane].block;
     assign line_in_valid[lane] = issue_valid[lane] || ((lane == 0) && recomb_take);
     assign line_in_tweak[lane] = ((lane == 0) && recomb_take) ? side_rec_q.tweak
         : s2_q.lane[lane].tweak;
+    assign line_in_key_fail[lane] = ((lane == 0) && recomb_take) ? recomb_key_bad : s2_key_fail;
 
     always_comb begin
-      seq_lane_valid[lane] = issue_valid[lane];
-      seq_lane_block[lane] = marker ? '0 : s2_q.lane[lane].block;
-      seq_lane_key[lane] = marker ? '0 : km_seq_key.key;
+      seq_lane_valid[lane] = issue_plan && s2_q.lane_valid[lane];
+      seq_lane_block[lane] = s2_q.lane[lane].tail ? '0 : s2_q.lane[lane].block;
       seq_lane_key256[lane] = s2_q.key256;
       seq_lane_tag[lane].ctx = s2_q.ctx;
       seq_lane_tag[lane].bytes = s2_q.lane[lane].bytes;
-      seq_lane_tag[lane].fail = piece_fail;
+      seq_lane_tag[lane].fail = s2_q.lane[lane].fail;
       seq_lane_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
       seq_lane_tag[lane].hold = s2_q.lane[lane].hold;
       seq_lane_tag[lane].tail = s2_q.lane[lane].tail;
       seq_lane_tag[lane].recomb = 1'b0;
       seq_lane_tag[lane].tweak = 1'b0;
-      if ((lane == 0) && recomb_take) begin
+      if (recomb_here) begin
         seq_lane_valid[lane] = 1'b1;
         seq_lane_block[lane] = recomb_piece_fail ? '0 : recomb_pre_q;
-        seq_lane_key[lane] = recomb_piece_fail ? '0 : km_seq_key.key;
         seq_lane_key256[lane] = side_rec_q.key256;
         seq_lane_tag[lane] = '0;
         seq_lane_tag[lane].ctx = side_ctx_q;
@@ -575,19 +663,12 @@ module sj_xts_seq
         seq_lane_tag[lane].fail = recomb_piece_fail;
         seq_lane_tag[lane].recomb = 1'b1;
       end
-      if (TweakSlot && (lane == 0) && twk_seq_lane_valid) begin
-        seq_lane_valid[lane] = 1'b1;
-        seq_lane_block[lane] = twk_seq_lane_block;
-        seq_lane_key[lane] = twk_seq_lane_key;
-        seq_lane_key256[lane] = twk_seq_lane_key256;
-        seq_lane_tag[lane] = '0;
-        seq_lane_tag[lane].tweak = 1'b1;
-      end
     end
 
-    // Tweak delay line beside the lane
+    // Tweak and key check delay line beside the lane
     logic [LaneLatency-1:0] line_valid_q;
     logic [BlockW-1:0] line_tweak_q[LaneLatency];
+    logic [LaneLatency-1:0] line_key_fail_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -600,15 +681,18 @@ module sj_xts_seq
     always_ff @(posedge clk) begin
       if (line_in_valid[lane]) begin
         line_tweak_q[0] <= line_in_tweak[lane];
+        line_key_fail_q[0] <= line_in_key_fail[lane];
       end
       for (int stage = 1; stage < LaneLatency; stage++) begin
         if (line_valid_q[stage-1]) begin
           line_tweak_q[stage] <= line_tweak_q[stage-1];
+          line_key_fail_q[stage] <= line_key_fail_q[stage-1];
         end
       end
     end
 
     assign lane_out_tweak[lane] = line_tweak_q[LaneLatency-1];
+    assign lane_out_key_fail[lane] = line_key_fail_q[LaneLatency-1];
 
     // Post-XOR. A tail marker picks its bytes up from the side register.
     always_ff @(posedge clk or negedge rst_n) begin
@@ -621,12 +705,12 @@ module sj_xts_seq
 
     always_ff @(posedge clk) begin
       if (lane_seq_valid[lane] && !lane_seq_tag[lane].tweak) begin
-        eg_piece_q[lane].data <= lane_seq_tag[lane].fail ? '0
+        eg_piece_q[lane].data <= (lane_seq_tag[lane].fail || lane_out_key_fail[lane]) ? '0
             : (lane_seq_tag[lane].tail ? side_tail_q
             : (lane_seq_block[lane] ^ lane_out_tweak[lane]));
         eg_piece_q[lane].bytes <= lane_seq_tag[lane].bytes;
         eg_piece_q[lane].ctx <= lane_seq_tag[lane].ctx;
-        eg_piece_q[lane].fail <= lane_seq_tag[lane].fail;
+        eg_piece_q[lane].fail <= lane_seq_tag[lane].fail || lane_out_key_fail[lane];
         eg_piece_q[lane].chunk_last <= lane_seq_tag[lane].chunk_last;
         eg_piece_q[lane].hold <= lane_seq_tag[lane].hold;
         eg_piece_q[lane].tail <= lane_seq_tag[lane].tail;
@@ -637,18 +721,6 @@ module sj_xts_seq
 
   assign seq_cts_valid = eg_valid_q;
   assign seq_cts_piece = eg_piece_q;
-
-  // Raw tweak encryptions go back to the generator
-  if (TweakSlot) begin : g_tweak_slot
-    assign seq_twk_lane_valid = lane_seq_valid[0] && lane_seq_tag[0].tweak;
-    assign seq_twk_lane_block = lane_seq_block[0];
-  end else begin : g_no_tweak_slot
-    logic unused_tweak_slot;
-    assign seq_twk_lane_valid = 1'b0;
-    assign seq_twk_lane_block = '0;
-    assign unused_tweak_slot = ^{twk_seq_lane_valid, twk_seq_lane_block, twk_seq_lane_key,
-                                 twk_seq_lane_key256};
-  end
 
   // One report for the first failure of an I/O that we find ourselves. A
   // recombined block is taken only in a cycle without issue.

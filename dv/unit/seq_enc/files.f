@@ -1,6 +1,7 @@
 rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_rec_wbuf.sv
+rtl/common/sj_ready_skid.sv
 rtl/aes/sj_aes_pkg.sv
 rtl/aes/sj_aes_field_inv.sv
 rtl/aes/sj_aes_sbox.sv
@@ -14,6 +15,8 @@ rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
 rtl/chk/sj_xts_seq_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
+rtl/chk/sj_ready_skid_chk.sv
+rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
 rtl/chk/sj_aes_enc_lane_chk.sv
 rtl/chk/sj_aes_dec_lane_chk.sv

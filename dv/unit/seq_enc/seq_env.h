@@ -26,8 +26,8 @@ namespace seq_tb {
 
 constexpr int kDuts = 2;
 constexpr int kLaneLatency = 28;
-constexpr int kLatency = 31;  // group handshake to seq_cts_valid
-constexpr int kRecombLatency = 29;  // recombined block handshake to seq_cts_valid
+constexpr int kLatency = 31;  // group leaving its skid to seq_cts_valid
+constexpr int kRecombLatency = 29;  // recombined block leaving its register to seq_cts_valid
 constexpr int kEgressDepth = 80;
 constexpr int kSlots = 32;
 constexpr int kErrUnitRange = 4;
@@ -353,8 +353,8 @@ class Env {
   const std::string& error() const { return error_; }
   uint64_t checks() const { return checks_; }
   bool idle() const {
-    return pending_.empty() && flight_.empty() && reports_.empty() && tweak_requests_.empty() &&
-           inits_.empty() && !offer_.active;
+    return pending_.empty() && inside_.empty() && flight_.empty() && reports_.empty() &&
+           tweak_requests_.empty() && inits_.empty() && !offer_.active && !recomb_held_.active;
   }
   void set_phase(const Phase& phase) { phase_ = phase; }
   void stop_generating(bool stop) { stop_ = stop; }
@@ -411,6 +411,10 @@ class Env {
     model_slot_ = real_slot_;
     model_scope_ = real_scope_;
     presenting_ = false;
+    inside_.clear();
+    entries_inside_.clear();
+    recomb_held_ = Offer{};
+    tl_last_ = false;
     credit_ = kEgressDepth;
     held_ = 0;
     key_read_ = false;
@@ -436,6 +440,7 @@ class Env {
     set_bits(top.tl_valid, dut_, 1, 0);
     set_bits(top.recomb_valid, dut_, 1, 0);
     set_bits(top.cts_credit, dut_, 1, 0);
+    tl_last_ = tl_driven_;
     tl_driven_ = false;
     credit_returned_ = 0;
     offer_driven_ = false;
@@ -585,14 +590,32 @@ class Env {
       if (in_reset) return true;
     }
 
-    // Handshake against credits, tweaks and the tweak slot
-    if (presenting_) {
-      const Group& group = pending_.front();
-      bool live = cycle >= live_from_;
-      bool may = live && credit_ >= group.count && (!group.tq_pop || tq_driven_);
-      bool must = may && !(tweak_slot_ && tl_driven_) && steal_waits_ == 0 && cycle > block_until_;
-      if (ready && !may) return fail(cycle, "group taken without a credit or tweak");
-      if (must && !ready) {
+    // Ready skids. Each holds at most one beat, and its ready is low exactly
+    // while it holds one.
+    bool live = cycle >= live_from_;
+    bool take = get_bits(top.group_take, dut_, 1);
+    if (ready != (live && inside_.empty())) return fail(cycle, "group ready does not follow its skid");
+    if (tq_ready != (live && entries_inside_.empty()))
+      return fail(cycle, "tweak queue ready does not follow its skid");
+    if (presenting_ && ready) {
+      inside_.push_back(pending_.front());
+      pending_.pop_front();
+      presenting_ = false;
+    }
+    if (tq_driven_ && tq_ready) {
+      entries_inside_.push_back(tweak_queue_.front());
+      tweak_queue_.pop_front();
+    }
+
+    // Take against credits, tweaks and the tweak slot. A tweak request can
+    // hold the group behind it for one more cycle while its key is read again.
+    if (!inside_.empty()) {
+      const Group& group = inside_.front();
+      bool may = credit_ >= group.count && (!group.tq_pop || !entries_inside_.empty());
+      bool must = may && !(tweak_slot_ && (tl_driven_ || tl_last_)) && steal_waits_ == 0 &&
+                  cycle > block_until_;
+      if (take && !may) return fail(cycle, "group taken without a credit or tweak");
+      if (must && !take) {
         char text[120];
         std::snprintf(text, sizeof text,
                       "group stalled with credits and tweak available (credits %d, pieces %d, "
@@ -604,15 +627,13 @@ class Env {
       if (phase_window_) {
         stat_window_cycles_++;
       }
+    } else if (take) {
+      return fail(cycle, "group taken from an empty skid");
     }
-    bool accepted = presenting_ && ready;
-    bool expect_pop = accepted && pending_.front().tq_pop;
-    if (tq_ready != expect_pop) return fail(cycle, "tweak queue pop does not match a tq_pop group");
 
-    if (accepted) {
-      Group group = pending_.front();
-      pending_.pop_front();
-      presenting_ = false;
+    if (take) {
+      Group group = inside_.front();
+      inside_.pop_front();
       stat_groups_++;
       if (phase_window_) {
         stat_window_groups_++;
@@ -620,10 +641,10 @@ class Env {
       }
       credit_ -= group.count;
       if (group.tq_pop) {
-        const Entry& entry = tweak_queue_.front();
+        const Entry& entry = entries_inside_.front();
         if (entry.ctx != group.ctx || entry.unit != group.unit)
           return fail(cycle, "testbench queue order broken");
-        tweak_queue_.pop_front();
+        entries_inside_.pop_front();
       }
       for (int l = 0; l < group.count; l++) {
         Expected expect = group.expect[l];
@@ -639,10 +660,10 @@ class Env {
         if (gap == 3) stat_two_between_++;
       }
       if (!group.idle && group.chunk_last) last_close_[group.ctx] = cycle;
-    } else if (presenting_) {
-      const Group& group = pending_.front();
+    } else if (!inside_.empty()) {
+      const Group& group = inside_.front();
       if (credit_ < group.count) stat_credit_stalls_++;
-      else if (group.tq_pop && !tq_driven_) stat_tweak_stalls_++;
+      else if (group.tq_pop && entries_inside_.empty()) stat_tweak_stalls_++;
     }
 
     if (init_ready && !inits_.empty() && inits_.front().avail <= cycle) {
@@ -695,7 +716,7 @@ class Env {
           return fail(cycle, text);
         }
       } else {
-        long slack = tweak_slot_ ? tl_count_[cycle] - tl_count_[expect.accept_cycle] : 0;
+        long slack = tweak_slot_ ? 2 * (tl_count_[cycle] - tl_count_[expect.accept_cycle]) : 0;
         slack += steal_count_[cycle] - steal_count_[expect.accept_cycle];
         if (latency > kLatency) stat_delayed_++;
         if (latency < kLatency || latency > kLatency + slack) {
@@ -718,7 +739,8 @@ class Env {
         if (held_ > kEgressDepth) return fail(cycle, "egress overflow");
       }
       if (tail) {
-        if (offer_.active) return fail(cycle, "a second tail while a recombined block is out");
+        if (offer_.active || recomb_held_.active)
+          return fail(cycle, "a second tail while a recombined block is out");
         offer_ = Offer{};
         offer_.active = true;
         offer_.from = cycle + 2;
@@ -764,32 +786,42 @@ class Env {
       stat_codes_[code]++;
     }
 
-    // Recombined block handshake, after this cycle's outputs: everything
-    // still in flight issues after it
+    // Recombined block, after this cycle's outputs: the sequencer copies the
+    // offer and raises ready a cycle later, the block waits in its register
+    // until it issues, and everything still in flight issues after it
     bool recomb_ready = get_bits(top.recomb_ready, dut_, 1);
+    bool recomb_take = get_bits(top.recomb_take, dut_, 1);
+    bool recomb_plan = get_bits(top.recomb_plan, dut_, 1);
     if (recomb_ready) {
-      if (!offer_driven_) return fail(cycle, "recombined block taken without an offer");
-      if (credit_ < 1) return fail(cycle, "recombined block taken without a credit");
-      if (tweak_slot_ && tl_driven_) return fail(cycle, "recombined block taken over a tweak request");
+      if (!offer_driven_) return fail(cycle, "recombined block ready without an offer");
+      if (recomb_held_.active) return fail(cycle, "recombined block taken while one is held");
+      recomb_held_ = offer_;
+      offer_.active = false;
+      checks_++;
+    }
+
+    if (recomb_take) {
+      if (!recomb_held_.active) return fail(cycle, "recombined block issued without one held");
+      if (credit_ < 1) return fail(cycle, "recombined block issued without a credit");
+      if (tweak_slot_ && tl_driven_) return fail(cycle, "recombined block issued over a tweak request");
       credit_ -= 1;
-      Expected expect = offer_.recomb;
+      Expected expect = recomb_held_.recomb;
       expect.accept_cycle = cycle;
       flight_.push_front(expect);
-      if (offer_.report) {
+      if (recomb_held_.report) {
         reports_.push_front({expect.ctx, kErrSlot});
         stat_recomb_key_fail_++;
       }
       stat_recombs_++;
       stat_recomb_failed_ += expect.fail;
-      block_until_ = cycle + ((lanes_ == 1 || offer_.report) ? 1 : 0);
+      block_until_ = cycle + ((lanes_ == 1 || recomb_held_.report) ? 1 : 0);
       steal_waits_--;
-      offer_.active = false;
+      recomb_held_.active = false;
       checks_++;
-    } else if (offer_driven_ && tweak_slot_ && tl_driven_) {
+    } else if (recomb_plan && tweak_slot_ && tl_driven_) {
       stat_tweak_meets_recomb_++;
     }
-
-    if (accepted || get_bits(top.eg_valid, 2 * dut_, 2) || idle()) last_progress_ = cycle;
+    if (take || get_bits(top.eg_valid, 2 * dut_, 2) || idle()) last_progress_ = cycle;
     if (cycle - last_progress_ > 5000) return fail(cycle, "no progress for 5000 cycles");
 
     // Tweak slot results
@@ -1479,6 +1511,10 @@ class Env {
   bool tl_driven_ = false;
   bool offer_driven_ = false;
   Offer offer_;
+  Offer recomb_held_;
+  std::deque<Group> inside_;
+  std::deque<Entry> entries_inside_;
+  bool tl_last_ = false;
   int steal_waits_ = 0;
   long block_until_ = -1;
   std::vector<long> steal_count_;

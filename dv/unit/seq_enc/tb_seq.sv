@@ -1,5 +1,6 @@
 // Two sequencers with the small and the large build's parameters and their
-// lanes, with every struct field brought out flat and indexed by instance
+// lanes, wired as in sj_top, with every struct field brought out flat and
+// indexed by instance
 module tb_seq
   import sj_pkg::*;
 #(
@@ -85,7 +86,12 @@ module tb_seq
 
     output logic [1:0]               err_valid,
     output logic [1:0][    CtxW-1:0] err_ctx,
-    output logic [1:0][ErrCodeW-1:0] err_code
+    output logic [1:0][ErrCodeW-1:0] err_code,
+
+    // Where a group and a recombined block leave their skids for the lanes
+    output logic [1:0] group_take,
+    output logic [1:0] recomb_plan,
+    output logic [1:0] recomb_take
 );
 
   for (genvar dut = 0; dut < 2; dut++) begin : g_dut
@@ -105,9 +111,13 @@ module tb_seq
     err_rpt_t err;
     logic [Lanes-1:0] seq_lane_valid;
     logic [Lanes-1:0][BlockW-1:0] seq_lane_block;
-    logic [Lanes-1:0][KeyW-1:0] seq_lane_key;
     logic [Lanes-1:0] seq_lane_key256;
     lane_tag_t [Lanes-1:0] seq_lane_tag;
+    logic [Lanes-1:0] lane_in_valid;
+    logic [Lanes-1:0][BlockW-1:0] lane_in_block;
+    logic [Lanes-1:0][KeyW-1:0] lane_in_key;
+    logic [Lanes-1:0] lane_in_key256;
+    lane_tag_t [Lanes-1:0] lane_in_tag;
     logic [Lanes-1:0] lane_seq_valid;
     logic [Lanes-1:0][BlockW-1:0] lane_seq_block;
     lane_tag_t [Lanes-1:0] lane_seq_tag;
@@ -178,12 +188,18 @@ module tb_seq
     assign err_ctx[dut] = err.ctx;
     assign err_code[dut] = err.code;
 
+    localparam bit TweakSlot = (dut == 0) && !Decrypt;
+
+    assign group_take[dut]  = u_seq.accept;
+    assign recomb_plan[dut] = u_seq.recomb_plan;
+    assign recomb_take[dut] = u_seq.recomb_take;
+
     sj_xts_seq #(
         .Lanes    (Lanes),
         .NumCtx   (NumCtx),
         .NumNs    (NumNs),
         .Decrypt  (Decrypt),
-        .TweakSlot((dut == 0) && !Decrypt)
+        .TweakSlot(TweakSlot)
     ) u_seq (
         .clk                 (clk),
         .rst_n               (rst_n),
@@ -204,15 +220,9 @@ module tb_seq
         .km_seq_key          (key),
         .scope_seq_enable    (scope_enable[dut][NumNs-1:0]),
         .scope_seq_epoch     (scope_epoch[dut][NumNs-1:0]),
-        .twk_seq_lane_valid  (tl_valid[dut]),
-        .twk_seq_lane_block  (tl_block[dut]),
-        .twk_seq_lane_key    (tl_key[dut]),
-        .twk_seq_lane_key256 (tl_key256[dut]),
-        .seq_twk_lane_valid  (tlo_valid[dut]),
-        .seq_twk_lane_block  (tlo_block[dut]),
+        .twk_seq_lane_valid  (TweakSlot && tl_valid[dut]),
         .seq_lane_valid      (seq_lane_valid),
         .seq_lane_block      (seq_lane_block),
-        .seq_lane_key        (seq_lane_key),
         .seq_lane_key256     (seq_lane_key256),
         .seq_lane_tag        (seq_lane_tag),
         .lane_seq_valid      (lane_seq_valid),
@@ -230,6 +240,33 @@ module tb_seq
         .seq_reg_err         (err)
     );
 
+    // Lane input multiplexer and the tweak slot's results
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_in
+      always_comb begin
+        lane_in_valid[lane] = seq_lane_valid[lane];
+        lane_in_block[lane] = seq_lane_block[lane];
+        lane_in_key[lane] = key.key;
+        lane_in_key256[lane] = seq_lane_key256[lane];
+        lane_in_tag[lane] = seq_lane_tag[lane];
+        if (TweakSlot && (lane == 0) && tl_valid[dut]) begin
+          lane_in_valid[lane] = 1'b1;
+          lane_in_block[lane] = tl_block[dut];
+          lane_in_key[lane] = tl_key[dut];
+          lane_in_key256[lane] = tl_key256[dut];
+          lane_in_tag[lane] = '0;
+          lane_in_tag[lane].tweak = 1'b1;
+        end
+      end
+    end
+
+    if (TweakSlot) begin : g_tweak_return
+      assign tlo_valid[dut] = lane_seq_valid[0] && lane_seq_tag[0].tweak;
+      assign tlo_block[dut] = lane_seq_block[0];
+    end else begin : g_no_tweak_return
+      assign tlo_valid[dut] = 1'b0;
+      assign tlo_block[dut] = '0;
+    end
+
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       if (Decrypt) begin : g_dec
         sj_aes_dec_lane #(
@@ -237,11 +274,11 @@ module tb_seq
         ) u_lane (
             .clk      (clk),
             .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
+            .in_valid (lane_in_valid[lane]),
+            .in_block (lane_in_block[lane]),
+            .in_key   (lane_in_key[lane]),
+            .in_key256(lane_in_key256[lane]),
+            .in_tag   (lane_in_tag[lane]),
             .out_valid(lane_seq_valid[lane]),
             .out_block(lane_seq_block[lane]),
             .out_tag  (lane_seq_tag[lane])
@@ -252,11 +289,11 @@ module tb_seq
         ) u_lane (
             .clk      (clk),
             .rst_n    (rst_n),
-            .in_valid (seq_lane_valid[lane]),
-            .in_block (seq_lane_block[lane]),
-            .in_key   (seq_lane_key[lane]),
-            .in_key256(seq_lane_key256[lane]),
-            .in_tag   (seq_lane_tag[lane]),
+            .in_valid (lane_in_valid[lane]),
+            .in_block (lane_in_block[lane]),
+            .in_key   (lane_in_key[lane]),
+            .in_key256(lane_in_key256[lane]),
+            .in_tag   (lane_in_tag[lane]),
             .out_valid(lane_seq_valid[lane]),
             .out_block(lane_seq_block[lane]),
             .out_tag  (lane_seq_tag[lane])
