@@ -254,11 +254,12 @@ Recombined block (``cts_seq_recomb_*``)
    last ``16 - b`` bytes of the held block and offers the result with a
    valid/ready handshake, with a fail bit that is set when the held block or
    the tail failed. The sequencer keeps the tweak, slot, generation and key
-   size of the tail it issued last. Its ready comes from flops and is high
-   while a tail is out and no recombined block is held. The sequencer XORs
-   the tweak in as it takes the block, issues it alone on lane 0 once the
-   key is at the lane inputs and an egress credit is free, and checks the
-   key like any piece. After issuing a tail the sequencer issues nothing else
+   size of the tail it issued last. It copies the offer in the first cycle
+   it is valid, XORing the tweak in, and raises ready from that copy in the
+   next cycle, so ready comes from a flop and is never high without valid.
+   This relies on an offer staying unchanged until its handshake. The
+   sequencer issues the block alone on lane 0 once the key is at the lane
+   inputs and an egress credit is free, and checks the key like any piece. After issuing a tail the sequencer issues nothing else
    in its direction until the recombined block has entered the lane, and in
    the small build it also leaves the cycle after it empty. A recombined
    block that fails its key check fails the rest of its I/O, as any piece
@@ -546,10 +547,10 @@ own. When it issues, a side register keeps its bytes, its tweak, its context
 and its unit's slot, generation, key size, namespace and epoch, and at the
 lane exit the marker picks its bytes up again. From that cycle on, stage 2
 issues nothing, stage 0 keeps one credit back, and we read the tail's key in
-every cycle. The recombined block is taken into a register of its own and
+every cycle. The recombined block is copied into a register of its own and
 enters lane 0 alone in the next cycle when a credit is left and no tweak
-request takes the lane. It leaves on ``seq_cts`` 29 cycles after it enters
-the lane, which is 30 cycles after its handshake when nothing holds it. The
+request takes the lane. That is the cycle of its handshake, when nothing
+holds it, and it leaves on ``seq_cts`` 29 cycles later. The
 small build leaves the cycle after it empty as well, for ``C_m``. A
 recombined block that fails its key check reports code 13 and takes one more
 cycle, in which every stage holds and we write a failed tweak record for its

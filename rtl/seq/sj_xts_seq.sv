@@ -399,8 +399,8 @@ module sj_xts_seq
   assign scope_ok = ns_in_range && scope_seq_enable[ns_index]
       && (scope_seq_epoch[ns_index] == base_rec.epoch);
 
-  // Failures. A framing failure on one piece carries on to the pieces behind it.
-  // The raw flag leaves out this cycle's key check, which is only for the key read.
+  // Failures. A framing failure on one piece carries on to the pieces behind
+  // it. The raw flags leave out this cycle's key check and feed the key read.
   assign base_failed_raw = s1_q.group.chunk_first
       ? ((s2_same_ctx && s2_q.write_back) ? s2_q.rec.failed : rec_rd_data.failed) : unit_q.failed;
   assign pre_fail_raw = base_failed_raw || s1_q.group.fail;
