@@ -59,8 +59,7 @@ module sj_xts_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> beat_valid);
 
   entry_only_with_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    entry_take == (accept && take_group.tq_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) entry_take == (accept && take_group.tq_pop));
 
   entry_only_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> entry_valid);

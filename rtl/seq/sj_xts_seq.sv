@@ -724,8 +724,8 @@ module sj_xts_seq
 
   // One report for the first failure of an I/O that we find ourselves. A
   // recombined block is taken only in a cycle without issue.
-  assign s2_report   = (advance && s2_valid_q && (s2_q.report || s2_key_fail)) || recomb_key_fail;
-  assign s2_err.ctx  = recomb_key_fail ? side_ctx_q : s2_q.ctx;
+  assign s2_report = (advance && s2_valid_q && (s2_q.report || s2_key_fail)) || recomb_key_fail;
+  assign s2_err.ctx = recomb_key_fail ? side_ctx_q : s2_q.ctx;
   assign s2_err.code = (s2_q.report && !recomb_key_fail) ? s2_q.code : ErrSlot;
 
   always_ff @(posedge clk or negedge rst_n) begin
