@@ -1,6 +1,6 @@
 // Cut forward lane for the top-level proof: the real valid and tag pipeline
 // with the block carried beside the tag and the cipher replaced by a fixed mask,
-// another one for recombined blocks
+// another one for recombined blocks and zero for tweak encryptions
 module sj_aes_enc_lane
   import sj_pkg::*;
   import sj_fv_pkg::*;
@@ -42,7 +42,10 @@ module sj_aes_enc_lane
   end
 
   assign out_fields = out_tag;
-  assign out_block  = carried ^ (out_fields.recomb ? RecombMask : CipherMask);
+  // Every tweak comes out zero, so every alpha step and tweak XOR after it is
+  // the identity and the solver never carries a 128-bit tweak
+  assign out_block  = out_fields.tweak ? '0
+                    : carried ^ (out_fields.recomb ? RecombMask : CipherMask);
   assign unused_key = ^{in_key, in_key256};
 
 endmodule

@@ -9,6 +9,7 @@ module sj_top_fv
 #(
     parameter  int CheckOrder   = 1,
     parameter  int CheckZeroize = 1,
+    parameter  int PresetScope  = 1,
     parameter  int MaxEnvBytes  = 64,
     parameter  int MaxIoBytes   = 128,
     parameter  int MaxUnitBytes = 48,
@@ -45,7 +46,10 @@ module sj_top_fv
     input logic [KeyW-1:0] rot_kek,
     input logic            rot_kek_valid,
 
-    input logic [NumNs-1:0][UnitBytesW-1:0] cfg_unit_bytes,
+    input logic      [NumNs-1:0][UnitBytesW-1:0] cfg_unit_bytes,
+    input logic      [NumNs-1:0]                 cfg_ns_enable,
+    input ns_stage_t [NumNs-1:0]                 cfg_ns_stage,
+    input logic      [NumNs-1:0][    EpochW-1:0] cfg_ns_epoch,
 
     input logic       pick,
     input logic       pick_dec,
@@ -156,12 +160,60 @@ module sj_top_fv
       assume (cfg_unit_bytes[ns] >= UnitBytesW'(BlockBytes)
               && 32'(cfg_unit_bytes[ns]) <= MaxUnitBytes);
     end
-    if (CheckOrder != 0 && rst_n) begin
+    if (CheckOrder != 0 && PresetScope == 0 && rst_n) begin
       assume (!dut.reg_scope_commit
               || (dut.reg_scope_stage.unit_bytes == unit_bytes_q[NsIndexW'(dut.reg_scope_ns)]
                   && dut.reg_scope_stage.first_unit == '0
                   && dut.reg_scope_stage.last_unit == UnitW'(LastUnit)));
       assume (!dut.reg_scope_disable);
+    end
+  end
+
+  // Preset namespace table. The script cuts the resolver's table flops, and we
+  // hold them at an entry that a commit would have accepted, so no trace pays
+  // the 70 cycles of a commit. There are no namespace commands at all then.
+  if (CheckOrder != 0 && PresetScope != 0) begin : g_preset
+    ns_entry_t [NumNs-1:0] preset_in;
+    ns_entry_t [NumNs-1:0] preset_q;
+    ns_entry_t [NumNs-1:0] preset;
+
+    always_comb begin
+      for (int ns = 0; ns < NumNs; ns++) begin
+        preset_in[ns]            = '0;
+        preset_in[ns].enable     = cfg_ns_enable[ns];
+        preset_in[ns].rotate     = cfg_ns_stage[ns].rotate;
+        preset_in[ns].limit44    = cfg_ns_stage[ns].limit44;
+        preset_in[ns].base       = cfg_ns_stage[ns].base;
+        preset_in[ns].modulus_m1 = cfg_ns_stage[ns].modulus_m1;
+        preset_in[ns].shift      = cfg_ns_stage[ns].shift;
+        preset_in[ns].unit_bytes = cfg_unit_bytes[ns];
+        preset_in[ns].first_unit = '0;
+        preset_in[ns].last_unit  = UnitW'(LastUnit);
+        preset_in[ns].epoch      = cfg_ns_epoch[ns];
+      end
+      preset = start_q ? preset_in : preset_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (start_q) begin
+        preset_q <= preset_in;
+      end
+    end
+
+    // Every slot an entry reaches is below NumSlots, the one check of a
+    // commit that these unit ranges can fail
+    always_comb begin
+      for (int ns = 0; ns < NumNs; ns++) begin
+        if (start_q) begin
+          if (cfg_ns_stage[ns].rotate) begin
+            assume (32'(cfg_ns_stage[ns].base) + 32'(cfg_ns_stage[ns].modulus_m1) < NumSlots);
+          end else begin
+            assume (32'(cfg_ns_stage[ns].base) + (LastUnit >> cfg_ns_stage[ns].shift) < NumSlots);
+          end
+        end
+        assume (dut.u_scope.table_q[ns] == preset[ns]);
+      end
+      assume (!dut.reg_scope_commit && !dut.reg_scope_disable);
     end
   end
 
