@@ -125,9 +125,10 @@ whole job, with all its tasks including the cover tasks.
        cipher cut
      - ``abc pdr``, and ``smtbmc yices`` for the cover
      - pass, unbounded. The cover reaches a finished zeroize at step 41.
-     - 3 min 28 s and 9 min 3 s, run side by side
+     - 3 min 50 s and 9 min 13 s, run side by side
    * - ``top``, ``order``
-     - as for ``zeroize``, with the short pipeline of the order tasks
+     - as for ``zeroize``, with the short pipeline and the preset namespace
+       table of the order tasks
      - ``abc bmc3``, depth 140
      - did not finish. No counterexample in frames 0 to 28, then stopped by
        the 900-second timeout inside frame 29.
@@ -135,9 +136,14 @@ whole job, with all its tasks including the cover tasks.
    * - ``top``, ``order_cover``
      - as for ``order``
      - ``smtbmc yices``, depth 140
-     - did not finish. A failed byte leaves at step 29, and nothing else is
-       reached up to step 32 before the 900-second timeout.
-     - 15 min
+     - did not finish. A passed byte leaves in each direction at step 29,
+       and no stealing pair is reached.
+     - stopped after 6 min
+   * - ``top``, ``order_control`` (not a default task)
+     - as for ``order``, with two egress bytes swapped
+     - ``smtbmc yices``, depth 40
+     - pass, the expected failure of ``byte_in_place`` at step 29
+     - 5 min 16 s
 
 Every job also has a cover task that must reach its cover
 statements (a full FIFO with the tracked entry leaving, a beat passing
@@ -242,7 +248,7 @@ Top level
 ---------
 
 The top-level harness ``formal/top/sj_top_fv.sv`` runs the small build at
-``NumCtx`` 4, ``NumSlots`` 2 and ``NumNs`` 2 with the cipher cut out. Four
+``NumCtx`` 4, ``NumSlots`` 2 and ``NumNs`` 2 with the cipher cut out. Five
 formal-only files in ``formal/top/`` replace RTL modules of the same name:
 
 .. list-table::
@@ -254,20 +260,28 @@ formal-only files in ``formal/top/`` replace RTL modules of the same name:
      - the real ``sj_lane_ctl`` pipeline of ``LaneLatency`` stages, carrying
        the block beside the tag, with the cipher replaced by XOR with a mask
        whose bytes are all ``0x5a``, or all ``0x3c`` when the tag marks a
-       recombined block
+       recombined block. A tweak encryption comes out as zero.
    * - ``sj_keymgr_unwrap``
      - a load ends after a free number of cycles with a free result of
        ``LoadOk``, ``LoadIntegrity`` or ``LoadSameKeys``
    * - ``sj_regs``
      - namespace commits, loads and zeroizes arrive as free pulses under the
        guards the APB register file applies, with no aborts
+   * - ``sj_gf128_mul`` (order tasks only)
+     - never busy and never done, with an assertion (``jump_unused``) that
+       it is never started
 
 With a mask cipher the tweak cancels, since XTS computes
 ``E(P xor T) xor T``, so the harness knows every output byte without
-modelling AES or the tweak. In a unit without a tail a byte leaves at its
-own place as ``P xor 0x5a``. Ciphertext stealing moves bytes, and the harness
-follows them. For a unit of ``u = 16 m + b`` bytes with ``b`` > 0, the last
-``16 + b`` bytes leave as follows:
+modelling AES or the tweak. We go one step further and let every tweak
+encryption return zero, so every tweak in the design is zero and the solver
+no longer carries 128-bit tweaks through the tweak queue, the records and
+the sequencer. The price is that a tweak paired with the wrong block no
+longer shows in the proof. The top-level tests compare every ciphertext with
+OpenSSL, which covers that case. In a unit without a tail a byte leaves at
+its own place as ``P xor 0x5a``. Ciphertext stealing moves bytes, and the
+harness follows them. For a unit of ``u = 16 m + b`` bytes with ``b`` > 0,
+the last ``16 + b`` bytes leave as follows:
 
 .. list-table::
    :header-rows: 1
@@ -292,9 +306,8 @@ pass the lane twice would leave as plaintext, so the harness could not tell
 them from bytes that skipped the cipher.
 
 A plaintext byte reaching the encrypt egress, a byte that skipped the lane,
-a byte under another context or at another place in its context's stream, or
-a tweak that differs before and after the lane all show as a wrong byte. The
-properties are:
+or a byte under another context or at another place in its context's stream
+all show as a wrong byte. The properties are:
 
 .. list-table::
    :header-rows: 1
@@ -314,33 +327,53 @@ properties are:
      - a context never emits more bytes than it has taken in, and every
        egress beat names a context below ``NumCtx``
 
-For the order tasks the host keeps the rules of the interface that the
-harness needs to know each unit's layout. Every namespace has a unit size
-from 16 to 48 bytes, chosen freely at reset and used by every commit to it,
-and a commit always sets the unit range 0 to 255. There are no disables. A
-descriptor, held until its handshake, names a free context, a namespace below
-``NumNs``, a unit in range and 1 to 128 bytes, with ``j`` = 0. Its chunks, of
-1 to 64 bytes, follow it on its direction and stay inside the I/O. The
-harness works out whether the I/O must fail as a whole, in which case every
-byte must carry the error flag and no block is held. That is the case when
-the namespace is off, or when the I/O ends inside a held block or tail or off
-a block boundary, which the harness finds without a divide. To keep the
-namespace case exact, no commit runs or starts while a descriptor for an
-off namespace is presented. Units may still fail one by one
-(empty, loading or zeroized slot, or a namespace committed again), and a
-stealing pair of a failed unit leaves as zeros at the places of the table.
-Framing faults, overruns and idle chunks are covered by the ``ingress`` job
-and left out here. The ``zeroize`` tasks drop these host rules and keep
-only framed chunks on contexts below ``NumCtx``.
+For the order tasks the namespace table starts committed. A commit takes
+about 70 cycles in the scope resolver, and every trace used to pay for it
+before its first I/O could pass. The script cuts the resolver's table flops
+(``table_q``) into free values, and the harness holds every entry, from step
+0 on, at one that a commit would have written: enabled or not, a unit size
+from 16 to 48 bytes, the unit range 0 to 255, a free epoch, and a free
+linear or rotation mapping whose slots all lie below ``NumSlots``. No commit
+or disable is issued then. This is sound for the order property, because
+the resolution pipeline, the intake and the sequencer read only the table,
+and none of them can tell how an entry got there. What the proof gives up
+is a command that meets traffic on its namespace (a commit that bumps the
+epoch under a running I/O, or a disable), which the top-level tests cover.
+With the harness parameter ``PresetScope`` at 0 and the two ``cutpoint``
+lines taken out of the script, the command path runs again under the host
+rules it had before (a commit always writes the fixed unit size and range,
+no disables, and no commit while a descriptor for an off namespace waits).
+
+The host keeps the rules of the interface that the harness needs to know
+each unit's layout. A descriptor, held until its handshake, names a free
+context, a namespace below ``NumNs``, a unit in range and 1 to 128 bytes,
+with ``j`` = 0. Its chunks, of 1 to 64 bytes, follow it on its direction and
+stay inside the I/O. The harness works out whether the I/O must fail as a
+whole, in which case every byte must carry the error flag and no block is
+held. That is the case when the namespace is off, or when the I/O ends
+inside a held block or tail or off a block boundary, which the harness finds
+without a divide. To keep the namespace case exact, the enable bits never
+change. Units may still fail one by one (empty, loading or zeroized slot, or
+a unit past 255), and a stealing pair of a failed unit leaves as zeros at
+the places of the table. Framing faults, overruns and idle chunks are
+covered by the ``ingress`` job and left out here. The ``zeroize`` tasks drop
+these host rules and keep only framed chunks on contexts below ``NumCtx``.
 
 The order tasks also run with a shorter pipeline. The script copies the
 package with ``LaneLatency`` 2, ``EgressDepth`` 8, ``ChunkBufBeats`` 8,
-``EgressHeaderDepth`` 4, ``TweakQueueDepth`` 4 and ``FirstTweakDepth`` 2, and
-checks that every edit took effect. Every unit sizes its delay lines,
-queues and credits from these constants, so the design stays consistent. A
-stealing pair passes a lane three times (its tweak, the held block and the
-recombined block), so at the real latency of 28 it could not reach egress
-before cycle 90 or so. The zeroize tasks use the real package.
+``EgressHeaderDepth`` 4, ``TweakQueueDepth`` 4, ``FirstTweakDepth`` 2 and
+``IoBytesW`` 14, and checks that every edit took effect. The intake reduces
+the I/O end modulo a unit size that is not a multiple of 16 one bit a cycle
+over ``IoBytesW + 1`` bits, so the narrower byte count takes 18 cycles off
+every descriptor of a namespace with a tail. With ``j`` = 0 and at most 128
+bytes no sum in the intake or the planner comes near 14 bits. Because every
+I/O starts at block 0 the alpha jump never runs, and the order tasks replace
+its multiplier by an idle stand-in whose assertion proves that. Every unit
+sizes its delay lines, queues and credits from these constants, so the
+design stays consistent. A stealing pair passes a lane three times (its
+tweak, the held block and the recombined block), so at the real latency of
+28 it could not reach egress before cycle 90 or so. The zeroize tasks use
+the real package.
 
 The cut models leave their free values undriven, and the script turns them
 into free inputs with ``setundef -anyseq`` before ``prep``, because
@@ -355,41 +388,45 @@ The zeroize property proves without a bound with ``abc pdr``. A key
 manager that holds its final write while a load runs fails it, so the proof
 is not vacuous, and ``zeroize_cover`` reaches a finished zeroize at step 41.
 
-The order tasks do not finish, so ``make ci`` leaves them out. Their depth of
-140 is our estimate of what the interleaved stealing case needs. A namespace
-commit takes about 70 cycles, because the scope unit's dividers take one
-step for each of the 64 bits of a unit number. A descriptor for a unit size
-that is not a multiple of 16 is accepted 38 cycles after it is presented,
-and the two I/Os, their tweaks and the recombined block need about 30
-cycles more. Until a commit finishes every I/O fails as a whole, so the early
-frames check failed I/Os only: where each byte leaves, under which context,
-and that it is zero with the error flag.
+The order tasks still do not finish, so ``make ci`` leaves them out and
+``make formal`` on its own fails on them. With the table preset, a
+descriptor is accepted at step 5 and ``order_cover`` reaches a passed byte
+in both directions at step 29 (``enc_byte_out`` and ``dec_byte_out``, with
+``failed_byte_out`` in the same step), which no earlier set-up reached. The
+run was stopped after 6 minutes in step 29, so ``tail_byte_out`` and
+``interleaved_tail_out`` remain unreached. From the traces we estimate the
+interleaved stealing case at about step 55: the descriptor with a tail needs
+about 20 cycles in the intake, the first byte leaves about 24 cycles after
+its descriptor is accepted, and the second I/O and the recombined block add
+about 10 more.
 
-In the recorded runs ``order_cover`` reached ``slot_loaded`` at step 6 and
-``failed_byte_out``, a tracked byte of a failed I/O leaving with the error
-flag, at step 29. It reached no other cover statement up to step 32 before
-its 900-second timeout, so no run has yet shown a successful byte or a
-stealing pair. ``abc bmc3`` checked frames 0 to 28 of ``order`` without a
-counterexample in under three minutes and then stayed in frame 29, the
-first frame where a byte can leave, until the timeout. Both tasks therefore
-fail in ``make formal``.
+``abc bmc3`` checked frames 0 to 28 of ``order`` without a counterexample in
+73 seconds and then stayed in frame 29, the first frame where a byte can
+leave, until the 900-second timeout. ``smtbmc yices`` behaves the same way
+(steps 0 to 28 in 2 min 17 s, then step 29 undecided when stopped after 4
+minutes), and so does ``smtbmc bitwuzla`` (steps 0 to 26 in 2 min 47 s, then
+step 27 undecided when stopped after 2 minutes). Giving every flop and
+memory word without a reset a zero start value did not help either: that run
+stalled in step 28. The hard frame does not depend on the assertion. In
+short runs with only ``byte_in_place``, or only the two stream-count
+assertions, with both unit sizes fixed (32 and 24 bytes), or with chunks in
+multiples of 8 bytes and a fixed byte value, the solver sat in step 27, 28
+or 29 for one to four minutes each time before we stopped it. So the bound
+of about 55 cycles is out of reach for plain BMC on this model, and the
+proof has to become unbounded, with helper assertions in the planner,
+sequencer, stealing unit and egress that tie their state to the harness's
+shadow state as the ``ingress`` job does, or has to be split at the
+sequencer's interfaces.
 
-Two other set-ups reached further but no more usefully. With every
-descriptor held back until its namespace is on, no traffic enters before
-the commit finishes, and ``abc bmc3`` checked frames 0 to 43 in 15 minutes
-(0 to 47 in 7 minutes with encrypt traffic only, set by the harness
-parameter ``Dirs``) without any byte reaching egress. At the real lane
-latency of 28, with idle chunks allowed and one mask for every pass, the
-solver stalled in frame 41. That harness expected every byte at its own
-place as ``P xor 0x5a``, which a correct design does not give for the last
-``16 + b`` bytes of a unit with a tail.
+The control task ``order_control`` runs ``order`` on a copy of the egress
+unit that swaps the first two bytes of every beat. It is not a default
+task. ``smtbmc yices`` finds the failure of ``byte_in_place`` at step 29 in
+5 min 16 s, and the task passes because it expects the failure.
 
-To make the order proof finish, the commit has to leave the bound, for
-example with a cut model of the scope unit's command path like those of the
-register file and the unwrap engine, and the proof has to become unbounded,
-with helper assertions in the planner, sequencer, stealing unit and egress
-that tie their state to the harness's shadow state as the ``ingress`` job
-does.
+Before the table preset, ``order_cover`` reached only ``failed_byte_out``
+(step 29) in 15 minutes, since every I/O failed until a commit finished.
+Holding every descriptor back until its namespace was on got ``abc bmc3``
+through frame 43 without any byte reaching egress.
 
 The file list of ``top.sby`` names the packages and the replaced modules and
 finds every other module by name in the ``rtl/`` folders (``-y``), so a new
