@@ -411,12 +411,14 @@ stalled in step 28. The hard frame does not depend on the assertion. In
 short runs with only ``byte_in_place``, or only the two stream-count
 assertions, with both unit sizes fixed (32 and 24 bytes), or with chunks in
 multiples of 8 bytes and a fixed byte value, the solver sat in step 27, 28
-or 29 for one to four minutes each time before we stopped it. So the bound
-of about 55 cycles is out of reach for plain BMC on this model, and the
-proof has to become unbounded, with helper assertions in the planner,
-sequencer, stealing unit and egress that tie their state to the harness's
-shadow state as the ``ingress`` job does, or has to be split at the
-sequencer's interfaces.
+or 29 for one to four minutes each time before we stopped it. With encrypt
+traffic only, both unit sizes at 32 bytes and every chunk and I/O a multiple
+of 16 bytes, step 29 took about 5 minutes and step 30 was still open after 4
+more. So the bound of about 55 cycles is out of reach for plain BMC on this
+model, and the proof has to become unbounded, with helper assertions in the
+planner, sequencer, stealing unit and egress that tie their state to the
+harness's shadow state as the ``ingress`` job does, or has to be split at
+the sequencer's interfaces.
 
 The control task ``order_control`` runs ``order`` on a copy of the egress
 unit that swaps the first two bytes of every beat. It is not a default
