@@ -43,6 +43,7 @@ all: lint elab test
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
+	$(MAKE) unit-paths
 	$(MAKE) mutants-check
 	$(MAKE) formal FORMAL_SKIP="top:order top:order_cover"
 	$(MAKE) coverage

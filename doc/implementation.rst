@@ -427,13 +427,23 @@ Before the flow, each entry is read from the RTL with its parameters and
 ``syn/port_paths.py`` looks for a path from an input port to an output port
 that passes no flop. The half-cycle port budgets leave such a path no time
 at all, so the entry fails there without a layout. ``make unit-paths``
-runs this check alone for ``PNR_UNITS`` in a few seconds. On the RTL at the
-start of this round it passed for 15 of the 21 default entries and failed
-for ``sj_scope``, both sequencer directions, ``sj_cts``, ``sj_tweak_gen``
-and ``sj_keymgr`` (namespace and slot readback multiplexers, handshakes
-whose ready follows the neighbour's valid, the stealing unit's bypass to
-the egress, the tweak generator's forwarding of the alpha jump, and the
-sequencer's multiplexers in front of the AES lane).
+runs this check alone for ``PNR_UNITS`` in under a minute, needs no
+layout tools, and is part of ``make ci``. It first failed for ``sj_scope``,
+both sequencer directions, ``sj_cts``, ``sj_tweak_gen`` and ``sj_keymgr``
+(namespace and slot readback multiplexers, handshakes whose ready followed
+the neighbour's valid, the stealing unit's bypass to the egress, the tweak
+generator's forwarding of the alpha jump, and the sequencer's multiplexers
+in front of the AES lane). Each of these paths now passes a flop inside one
+of the two units it joins, with no cycle added to a block's latency, and
+the check passes for all 21 entries.
+
+Two small pieces of logic sit in ``sj_top`` between units and belong to no
+layout entry: the lane input multiplexer of each direction, which takes the
+key straight from the key manager and, in the small build, lets a tweak
+encryption from the generator take the write lane, and the return of that
+encryption to the generator. Their delay comes out of the half-cycle
+budgets of the units on either side, which the unit layouts do not see.
+``make synth`` times them as part of the whole design.
 
 The default list holds every unit of the small build, rounds 1, 2 and 14 of
 both AES lanes, and the large build's ingress, egress, context unit and

@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "$1")
 shift
-: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+[[ -n ${PNR_PATHS_ONLY:-} ]] || : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 case "$work/" in
   "$root"/build/*) ;;
   "$root"/*)
@@ -13,7 +13,7 @@ case "$work/" in
     exit 1
     ;;
 esac
-stdcells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+stdcells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
 status=0
 for spec in "$@"; do
@@ -26,11 +26,12 @@ for spec in "$@"; do
   run="$work/${unit}_$build${variant:+_$variant}"
   mkdir -p "$run"
   echo "pnr $spec in $run"
-  flow=(make -C "$run" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  flow=(make -C "$run" -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     SJ_UNIT="$unit" SJ_BUILD="$build" SJ_VARIANT="$variant" NUM_CORES="${NUM_CORES:-3}")
   # A path from an input port to an output port through no flop gets no time
   # from the half-cycle port budgets, so we look for one on the RTL first
-  params=$("${flow[@]}" -s print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')
+  params=$(printf 'params:\n\t@echo $(VERILOG_TOP_PARAMS)\n' | make -s -f "$root/syn/config.mk" -f - params \
+    SJ_UNIT="$unit" SJ_BUILD="$build" SJ_VARIANT="$variant")
   overrides=$(echo $params | xargs -n 2 printf -- '-G%s=%s ')
   if ! (cd "$root" && yosys -q -l "$run/paths.log" -p "read_slang -f rtl/sj_files.f --top $unit \
       $overrides; hierarchy -check -top $unit; proc; flatten; opt_clean; memory_unpack; \
