@@ -22,26 +22,28 @@ resolves a key slot for every data unit from per-namespace key scopes.
   write  +-------+ |  segments    tweaks|      |tweaks  |       |
   in --->|ingress|<+  +------------+    |      |        |       |
          |repack |--->| sj_xts_seq |<---+      |        |       |
-         +-------+    | enc lanes  |<----------+--------+       |
-                      +-----+------+           |                |
-                            v  ^ recombined    |                |
-                      +-----------+            |                |
-                      |  sj_cts   |            |                |
-                      +-----+-----+            |                |
-                            v                  |                |
+         +-------+    | AES lanes  |<----------+--------+       |
+                      +--+------+--+           |                |
+                  pieces |  ^   | held blocks, |                |
+                         |  |   v tails        |                |
+                         | ++----------+       |                |
+                         | |  sj_cts   |       |                |
+                         | +-----+-----+       |                |
+                         v       v C_m         |                |
                       +-----------+            |                |
   write  <------------| sj_egress |            |                |
   out                 +-----------+            |                |
                                                |                |
   read   +-------+    +------------+           |                |
   in --->|ingress|--->| sj_xts_seq |<----------+                |
-         |repack |    | dec lanes  |<---------------------------+
-         +-------+    +-----+------+
-                            v  ^ recombined
-                      +-----------+
-                      |  sj_cts   |
-                      +-----+-----+
-                            v
+         |repack |    | AES lanes  |<---------------------------+
+         +-------+    +--+------+--+
+                  pieces |  ^   | held blocks,
+                         |  |   v tails
+                         | ++----------+
+                         | |  sj_cts   |
+                         | +-----+-----+
+                         v       v C_m
   read   <------------+-----------+
   out                 | sj_egress |
                       +-----------+
