@@ -104,7 +104,7 @@ with any data, or by a reset.
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 611 of 613 lines (99.7%), 840 of 840 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
-| top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, undecided, not in `make ci` | | `make formal` |
+| top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, a passed byte reached at step 29, undecided, not in `make ci` | | `make formal` |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,394 checks, 1,139 cycles) | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 5 of 21 entries passed this round (`sj_regs` and `sj_tweak_jump` small, round 2 of the encrypt lane, round 14 of both lanes), 3 more in the round before on RTL unchanged in logic (rounds 1, `sj_egress` small), 5 failed or stopped, the rest not finished or not run | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.1 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), 5,596 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
@@ -161,13 +161,17 @@ issue below is data corruption or a hang. What stands in the way:
 - The top-level order and no-plaintext proof (tasks `order` and
   `order_cover` of `formal/top/top.sby`) does not finish, so `make ci` runs
   `make formal` without those two tasks, and `make formal` alone fails on
-  them. With a two-stage lane and short queues, `abc bmc3` finds no
-  counterexample in frames 0 to 28 and then stays in frame 29, the first
-  frame in which a byte can leave, until its 15-minute time-out. The cover
-  task reaches a failed byte at step 29 and no passed byte by step 32. The
-  interleaved stealing case needs about 140 cycles, because a namespace
-  commit alone takes about 70. Every other task passes, including the
-  unbounded zeroize proof and its cover. `doc/formal.rst` has the details.
+  them. The harness now starts with a committed namespace table, a short
+  I/O byte count, a two-stage lane and short queues. The cover task then
+  reaches a passed byte in each direction at step 29, but every solver
+  tried (`abc bmc3`, `smtbmc` with yices or bitwuzla) stays in frame 27 to
+  29 until it is stopped, while two interleaved I/Os with a stealing tail
+  need about 55 steps. `abc bmc3` finds no counterexample in frames 0 to
+  28. A control task with two egress bytes swapped fails at step 29 as it
+  should. This was the third attempt. The proof needs helper invariants to
+  become unbounded, or a split at the sequencer's interfaces. Every other
+  task passes, including the unbounded zeroize proof and its cover.
+  `doc/formal.rst` has the details.
 - A descriptor whose checks meet a disable or commit of its namespace may
   fail (code 1, no block held) or run, and the scoreboard follows both byte
   counts until the egress tells them apart. It cannot follow an overrun or a
