@@ -33,6 +33,7 @@ rtl/tweak/sj_tweak_jump.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
+rtl/seq/sj_lane_feed.sv
 rtl/cts/sj_cts.sv
 rtl/egress/sj_egress_merge.sv
 rtl/egress/sj_egress_buf.sv

@@ -344,27 +344,26 @@ module sj_top
         .seq_reg_err         (seq_reg_err[dir])
     );
 
-    // Lane inputs. The key comes from the key manager without passing the
-    // sequencer, and a tweak encryption from the generator takes the small
-    // build's write lane ahead of the sequencer, so that neither crosses it
-    // through logic alone. Only this multiplexer sits between the units.
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_in
-      always_comb begin
-        lane_in_valid[lane] = seq_lane_valid[lane];
-        lane_in_block[lane] = seq_lane_block[lane];
-        lane_in_key[lane] = km_seq_key[dir].key;
-        lane_in_key256[lane] = seq_lane_key256[lane];
-        lane_in_tag[lane] = seq_lane_tag[lane];
-        if (TweakSlot && (lane == 0) && twk_seq_lane_valid) begin
-          lane_in_valid[lane] = 1'b1;
-          lane_in_block[lane] = twk_seq_lane_block;
-          lane_in_key[lane] = twk_seq_lane_key;
-          lane_in_key256[lane] = twk_seq_lane_key256;
-          lane_in_tag[lane] = '0;
-          lane_in_tag[lane].tweak = 1'b1;
-        end
-      end
-    end
+    // Lane inputs. Only this multiplexer sits between the units.
+    sj_lane_feed #(
+        .Lanes    (Lanes),
+        .TweakSlot(TweakSlot)
+    ) u_lane_feed (
+        .seq_lane_valid (seq_lane_valid),
+        .seq_lane_block (seq_lane_block),
+        .seq_lane_key256(seq_lane_key256),
+        .seq_lane_tag   (seq_lane_tag),
+        .km_lane_key    (km_seq_key[dir].key),
+        .twk_lane_valid (twk_seq_lane_valid),
+        .twk_lane_block (twk_seq_lane_block),
+        .twk_lane_key   (twk_seq_lane_key),
+        .twk_lane_key256(twk_seq_lane_key256),
+        .lane_in_valid  (lane_in_valid),
+        .lane_in_block  (lane_in_block),
+        .lane_in_key    (lane_in_key),
+        .lane_in_key256 (lane_in_key256),
+        .lane_in_tag    (lane_in_tag)
+    );
 
     // Raw tweak encryptions go back to the generator
     if (TweakSlot) begin : g_tweak_return

@@ -12,6 +12,7 @@ rtl/aes/sj_aes_dec_round.sv
 rtl/aes/sj_aes_lane.sv
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv
+rtl/seq/sj_lane_feed.sv
 rtl/chk/sj_xts_seq_chk.sv
 rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_ready_skid_chk.sv

@@ -240,25 +240,27 @@ module tb_seq
         .seq_reg_err         (err)
     );
 
-    // Lane input multiplexer and the tweak slot's results
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_in
-      always_comb begin
-        lane_in_valid[lane] = seq_lane_valid[lane];
-        lane_in_block[lane] = seq_lane_block[lane];
-        lane_in_key[lane] = key.key;
-        lane_in_key256[lane] = seq_lane_key256[lane];
-        lane_in_tag[lane] = seq_lane_tag[lane];
-        if (TweakSlot && (lane == 0) && tl_valid[dut]) begin
-          lane_in_valid[lane] = 1'b1;
-          lane_in_block[lane] = tl_block[dut];
-          lane_in_key[lane] = tl_key[dut];
-          lane_in_key256[lane] = tl_key256[dut];
-          lane_in_tag[lane] = '0;
-          lane_in_tag[lane].tweak = 1'b1;
-        end
-      end
-    end
+    sj_lane_feed #(
+        .Lanes    (Lanes),
+        .TweakSlot(TweakSlot)
+    ) u_lane_feed (
+        .seq_lane_valid (seq_lane_valid),
+        .seq_lane_block (seq_lane_block),
+        .seq_lane_key256(seq_lane_key256),
+        .seq_lane_tag   (seq_lane_tag),
+        .km_lane_key    (key.key),
+        .twk_lane_valid (tl_valid[dut]),
+        .twk_lane_block (tl_block[dut]),
+        .twk_lane_key   (tl_key[dut]),
+        .twk_lane_key256(tl_key256[dut]),
+        .lane_in_valid  (lane_in_valid),
+        .lane_in_block  (lane_in_block),
+        .lane_in_key    (lane_in_key),
+        .lane_in_key256 (lane_in_key256),
+        .lane_in_tag    (lane_in_tag)
+    );
 
+    // Tweak slot's results
     if (TweakSlot) begin : g_tweak_return
       assign tlo_valid[dut] = lane_seq_valid[0] && lane_seq_tag[0].tweak;
       assign tlo_block[dut] = lane_seq_block[0];
