@@ -213,7 +213,8 @@ Key read (``*_km_*``)
 Lane slot for tweaks (``twk_seq_lane_*``)
    The tweak generator drives ``twk_seq_lane_*`` from flops. In the small
    build a valid request takes the write lane's input in that same cycle
-   through a multiplexer in ``sj_top``, and the write sequencer, which sees
+   through ``sj_lane_feed``, the lanes' input multiplexer beside the
+   sequencer in ``sj_top``, and the write sequencer, which sees
    only ``twk_seq_lane_valid``, counts its own request of that cycle as not
    issued. In the large build the same ports feed the tweak generator's own
    encrypt lane (``g_tweak_lane.u_tweak_lane`` in ``sj_top``). Either way the
@@ -236,8 +237,8 @@ Lane input and output (``seq_lane_*``, ``lane_seq_*``)
    Each sequencer drives valid, block, key size and a ``lane_tag_t`` for the
    lanes of its direction on ``seq_lane_*``, all from its own flops, and
    takes their outputs on ``lane_seq_*``. The key word goes from
-   ``km_seq_key`` to every lane of the direction without passing the
-   sequencer. There is no ready. A valid input leaves the lane exactly
+   ``km_seq_key`` to every lane of the direction through ``sj_lane_feed``
+   without passing the sequencer. There is no ready. A valid input leaves the lane exactly
    ``LaneLatency`` cycles later with its tag. The lanes are instantiated in
    ``sj_top`` rather than in the sequencer, so that the sequencer can be laid
    out as a unit of its own.

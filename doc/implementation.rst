@@ -438,7 +438,7 @@ of the two units it joins, with no cycle added to a block's latency, and
 the check passes for all 21 entries.
 
 Two small pieces of logic sit in ``sj_top`` between units and belong to no
-layout entry: the lane input multiplexer of each direction, which takes the
+layout entry: the lane input multiplexer of each direction (``sj_lane_feed``), which takes the
 key straight from the key manager and, in the small build, lets a tweak
 encryption from the generator take the write lane, and the return of that
 encryption to the generator. Their delay comes out of the half-cycle
