@@ -216,10 +216,12 @@ make ci
 (Yosys reads both builds and fails on a latch, a combinational loop, an
 undriven or a multiply driven net, and `syn/port_paths.py` fails on any
 path from an input port of `sj_top` to an output port that passes no flop),
+`unit-paths` (the same path check on every layout entry of `make pnr`, read
+from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
 its line), `formal` without the top-level order tasks (see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 67
+once, with line and user coverage, and runs the 16 unit tests and the 89
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test, when lines or branches of `rtl/` fall below 90%, or when
