@@ -471,14 +471,18 @@ except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
 at 45% their detailed routes had not converged.
 
-The runs of this round, each on two cores of a machine shared with the
-other layouts and with CI:
+Each run below used two cores of a machine shared with the other layouts,
+with synthesis and with CI. The table gives the latest run of every entry
+on the present RTL, or on RTL whose logic has not changed since. The
+slacks are the worst of all paths at that corner, including the recovery
+and removal checks of the reset pins, measured on the final database with
+parasitics extracted by OpenRCX. Every passing netlist also passes the
+gate-level reset check below, and the small egress netlist its chunk test.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Build
+   * - Entry
      - Cells
      - Area (um2)
      - Setup WC (ps)
@@ -488,8 +492,27 @@ other layouts and with CI:
      - DRC
      - Unrouted nets
      - Sign-off
-   * - ``sj_regs``
-     - small
+   * - ``sj_egress@small``
+     - 10,880 and 3 macros
+     - 2,272
+     - 368.7
+     - 35.5
+     - 623.1
+     - 1.8
+     - 0
+     - 0
+     - pass
+   * - ``sj_cts@small``
+     - 5,268 and 3 macros
+     - 1,430
+     - 275.7
+     - 12.8
+     - 559.7
+     - 1.3
+     - 0
+     - 0
+     - pass
+   * - ``sj_regs@small``
      - 13,910
      - 1,605
      - 268.8
@@ -499,8 +522,7 @@ other layouts and with CI:
      - 0
      - 0
      - pass
-   * - ``sj_tweak_jump``
-     - small
+   * - ``sj_tweak_jump@small``
      - 11,513
      - 1,497
      - 493.7
@@ -510,168 +532,7 @@ other layouts and with CI:
      - 0
      - 0
      - pass
-   * - ``sj_aes_enc_round`` (round 2)
-     - large
-     - 12,188
-     - 1,503
-     - 41.3
-     - 13.3
-     - 492.3
-     - 47.9
-     - 0
-     - 0
-     - pass
-   * - ``sj_aes_enc_round`` (round 14)
-     - large
-     - 11,481
-     - 1,414
-     - 85.2
-     - 13.0
-     - 515.8
-     - 45.1
-     - 0
-     - 0
-     - pass
-   * - ``sj_aes_dec_round`` (round 14)
-     - large
-     - 12,108
-     - 1,476
-     - 79.5
-     - 17.3
-     - 520.2
-     - 44.3
-     - 0
-     - 0
-     - pass
-
-The slacks are the worst of all paths at that corner, including the
-recovery and removal checks of the reset pins, measured on the final
-database with parasitics extracted by OpenRCX. Every netlist in the table
-also passes the gate-level reset check below. For the runs started before
-``make pnr`` ran that check itself, it was run by hand on their final
-netlists.
-
-Five more runs did not pass. Their worst slow-corner setup slack at each
-stage, as the flow reports it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Cells after synthesis
-     - Floorplan (ps)
-     - Detailed placement (ps)
-     - After clock tree (ps)
-     - End of the run
-   * - ``sj_scope``
-     - small
-     - 26,528
-     - -285.1
-     - -443.2
-     - -406.4
-     - stopped after the clock tree
-   * - ``sj_xts_seq`` (enc)
-     - small
-     - 24,714
-     - -603.3
-     - -725.1
-     - -695.7
-     - stopped in detailed route
-   * - ``sj_tweak_gen``
-     - small
-     - 38,850
-     - -339.3
-     - -403.4
-     - -395.4
-     - stopped in detailed route
-   * - ``sj_ctx``
-     - large
-     - 36,050
-     - +42.4
-     - +17.2
-     - -7.7
-     - ended by the out-of-memory killer in the router's first pass
-   * - ``sj_regs``
-     - large
-     - 31,822
-     - +289.3
-     - n/a
-     - n/a
-     - stopped in global placement
-
-The worst path of each of the first three runs goes straight from an input
-port to an output port, which the half-cycle port budgets leave no time
-for. In ``sj_scope`` the intake's namespace (``ctx_scope_ns``) selects the
-table entry it reads back (``scope_ctx_entry``) in the same cycle. In
-``sj_xts_seq`` the key response (``km_seq_key``) decides the next key read
-(``seq_km_rd``). In ``sj_tweak_gen`` a result of the alpha jump
-(``jump_twk_valid``) reaches the error report (``twk_reg_err_valid``), a
-path that became a port-to-port path when the jump moved into ``sj_top``.
-Inside ``sj_top`` each of these runs from a flop in one unit to a flop in
-the next and meets timing in ``make synth``, and ``make elab`` looks for
-such paths at the ports of ``sj_top`` only. Each needs a register on one
-side in the RTL, which has not been done, so these runs were stopped once
-the failure was clear, to give their cores to the others.
-
-The large ``sj_ctx`` run failed after the clock tree on ``ctx_eg_hdr``,
-which leaves the egress header queue through its read multiplexer and
-carries about 440 ps of insertion delay at 35% utilization, and the repair
-after global routing brought the slack back above zero. Its detailed route
-had 4,832 violations open at 60% of the router's first pass, at 13.2 GB,
-when the kernel's out-of-memory killer ended it. The large ``sj_regs`` run
-was stopped in placement to keep memory for the small units. In the round
-before, at 45% utilization, the ``sj_ctx`` route still had 1,656 violations
-open after the router's second pass, and the ``sj_regs`` route had 12,491
-open at 80% of its first pass.
-
-Six more runs were still in global or detailed routing when this round
-ended, so they have no sign-off figures. All of them met setup after the
-clock tree: ``sj_ctx`` (small) at +92.0 ps, ``sj_egress`` (large) at
-+287.9 ps, ``sj_ingress`` (large) at +80.9 ps and round 2 of the decrypt
-lane at +45.3 ps, while ``sj_keymgr`` (small) had just finished its clock
-tree and ``sj_egress`` (small) was in detailed routing. ``sj_ingress`` and
-``sj_cts`` (small) and round 1 of both lanes were not started in this round.
-
-Three units passed sign-off in the round before, on RTL that this round
-changed only by the S-boxes' shared inverter, which a SAT miter in Yosys
-proved equivalent for both S-boxes:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Cells
-     - Area (um2)
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - DRC
-     - Unrouted nets
-   * - ``sj_aes_dec_round`` (round 1)
-     - large
-     - 12,741
-     - 1,594
-     - 11.3
-     - 14.3
-     - 485.8
-     - 44.8
-     - 0
-     - 0
-   * - ``sj_egress``
-     - small
-     - 10,159 and 3 macros
-     - 2,211
-     - 383.4
-     - 22.0
-     - 629.8
-     - 3.3
-     - 0
-     - 0
-   * - ``sj_aes_enc_round`` (round 1)
-     - large
+   * - ``sj_aes_enc_round:1``
      - 13,279
      - 1,619
      - 45.0
@@ -680,6 +541,134 @@ proved equivalent for both S-boxes:
      - 45.1
      - 0
      - 0
+     - pass (a)
+   * - ``sj_aes_enc_round:2``
+     - 12,188
+     - 1,503
+     - 41.3
+     - 13.3
+     - 492.3
+     - 47.9
+     - 0
+     - 0
+     - pass (a)
+   * - ``sj_aes_enc_round:14``
+     - 11,481
+     - 1,414
+     - 85.2
+     - 13.0
+     - 515.8
+     - 45.1
+     - 0
+     - 0
+     - pass (a)
+   * - ``sj_aes_dec_round:1``
+     - 12,741
+     - 1,594
+     - 11.3
+     - 14.3
+     - 485.8
+     - 44.8
+     - 0
+     - 0
+     - pass (a)
+   * - ``sj_aes_dec_round:2``
+     - 12,845
+     - 1,599
+     - 13.6
+     - 18.8
+     - 485.8
+     - 49.0
+     - 0
+     - 0
+     - pass
+   * - ``sj_aes_dec_round:14``
+     - 12,108
+     - 1,476
+     - 79.5
+     - 17.3
+     - 520.2
+     - 44.3
+     - 0
+     - 0
+     - pass (a)
+   * - ``sj_ingress@small``
+     - 13,962 and 5 macros
+     - 2,915
+     - 128.2
+     - 33.2
+     - 287.2
+     - -6.8
+     - 0
+     - 0
+     - fail (b)
+   * - ``sj_xts_seq:enc@small``
+     - 
+     - 
+     - -57.7 after the clock tree
+     - 
+     - 
+     - 
+     - 
+     - 
+     - fail (c)
+   * - ``sj_xts_seq:dec@small``
+     - 
+     - 
+     - -188.4 after the clock tree
+     - 
+     - 
+     - 
+     - 
+     - 
+     - fail (c)
+   * - ``sj_tweak_gen@small``
+     - 
+     - 
+     - 
+     - -27.8 in the clock tree step
+     - 
+     - 
+     - 
+     - 
+     - fail (d)
+
+(a) Run on RTL from before the S-boxes started sharing
+``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
+before and after, and the round modules have not changed otherwise.
+
+(b) The first run missed hold at the fast corner by up to 6.8 ps on the
+write data of the repacker's carry RAM, whose model asks for a long hold
+time. ``syn/config.mk`` now repairs hold in ``sj_ingress`` to a 25 ps
+margin, and that run had not finished when these figures were taken.
+
+(c) Both directions of the sequencer now pass the port path check, but the
+key read's slot (``seq_km_slot``) still leaves through about 12 levels of
+logic after a flop (the stage-2 record and the stealing side register),
+and with about 300 ps of clock insertion delay it misses the output budget.
+The runs were stopped after the clock tree. This was the second attempt
+(the first failed by -696 ps on the port-to-port path that is now gone), so
+it stands in the known issues. The fix is to compute the slot of the next
+read a cycle earlier so that it leaves a flop.
+
+(d) The tweak generator now registers its inputs, and with a minimum input
+delay of 100 ps every one of those flops needs hold buffers once the clock
+tree adds its insertion delay. The resizer stopped at its limit of 8,850
+hold buffers with hold still 27.8 ps short, and the run failed in the clock
+tree step. This was the second attempt (the first failed setup by -395 ps
+on a port-to-port path that is now gone).
+
+Still running when these figures were taken: ``sj_scope@small`` (+304.1 ps after
+the clock tree, +270.6 ps after global routing, in detailed route), and
+``sj_keymgr@small``, ``sj_ctx@small`` and the retry of
+``sj_ingress@small``. Not run on the present RTL: the large build's
+``sj_ingress``, ``sj_egress``, ``sj_ctx`` and ``sj_regs``. The large
+``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
+kernel's out-of-memory killer in detailed routing (at 30% and 20% of the
+router's first pass, 5.2 and 6.6 GB, with four other routes beside them).
+In an earlier set the large ``sj_ctx`` met setup after global routing but
+its route was ended the same way at 13.2 GB, and the large ``sj_regs`` had
+12,491 violations open at 45% utilization.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 440 ps in these units,
@@ -869,11 +858,11 @@ changed byte of the wrapped key (load result 2), of the expected ciphertext
 or of the expected plaintext, which was tried on the RTL.
 
 The test passed on the RTL and on the small netlist of the latest ``make
-synth`` run (503,645 cells and 48 macros in its cell report), in the same
-number of cycles. The figures are wall-clock times on the shared machine,
-with layouts running beside them. The whole of ``make gate`` took 8 minutes
-(478 s) with the Verilator build partly in the compiler cache, and at most
-5.1 GB.
+synth`` run (514,593 cells and 48 macros in its cell report), in the same
+number of cycles (``PASS sj_top_gate (1400 checks, 1145 cycles)``). The
+whole of ``make gate`` took 11 minutes on the shared machine, with
+layouts and synthesis running beside it. The table gives the figures of an
+earlier run on an older netlist, which show where the time and memory go.
 
 .. list-table::
    :header-rows: 1
@@ -918,10 +907,9 @@ What was not run
   timing is known only from ``make synth``, before placement.
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
-* ``make pnr`` has not run its whole default list in one round. The units
-  without a passing run in the tables above have no sign-off.
-* Neither build has been synthesized since the hierarchy moves and the two
-  reset fixes. ``make gate`` ran on the small netlist from before them.
+* ``make pnr`` has not run its whole default list on one version of the
+  RTL. The entries without a passing run in the table above have no
+  sign-off.
 * The netlist test covers one XTS-AES-128 chunk each way. Stealing,
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
   nor was the large build's netlist, and no run used SDF timing.

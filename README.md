@@ -94,18 +94,18 @@ with any data, or by a reset.
 
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
-| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.9%, dec 100.0% | enc 100.0%, dec 99.4% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
+| throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.85%, dec 100.0% | enc 100.0%, dec 99.3% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
 | throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 100.0%, dec 100.0% | `make test` (`top-large-throughput_large_4k`) |
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +91 ps, 503,645 cells (RTL before the hierarchy moves and the reset fixes) | +67 ps, 1,118,495 cells (RTL before the planner split) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +236 ps, TNS 0, 514,593 cells, 80,662 um2, 48 macros | +67 ps, 1,118,495 cells (RTL before the planner split, the port path fixes and the hierarchy moves) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 611 of 613 lines (99.7%), 840 of 840 branches, with 11 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 625 of 627 lines (99.7%), 868 of 868 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, a passed byte reached at step 29, undecided, not in `make ci` | | `make formal` |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,394 checks, 1,139 cycles) | not run | `make gate` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,400 checks, 1,145 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 5 of 21 entries passed this round (`sj_regs` and `sj_tweak_jump` small, round 2 of the encrypt lane, round 14 of both lanes), 3 more in the round before on RTL unchanged in logic (rounds 1, `sj_egress` small), 5 failed or stopped, the rest not finished or not run | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.1 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), 5,596 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
@@ -123,38 +123,46 @@ issue below is data corruption or a hang. What stands in the way:
 
 - The top-level order and no-plaintext proof does not finish, so `make ci`
   runs `make formal` without it.
-- `make pnr` has not passed for its default list. `sj_scope`, `sj_xts_seq`
-  and `sj_tweak_gen` first need a register on their input-to-output paths,
-  and the large build's `sj_ctx` and `sj_regs` have not routed within the
-  machine's memory beside other runs.
-- `make synth` has to run again on the release RTL for both builds.
+- `make pnr` has not passed for its default list. The sequencer misses its
+  output budget on the key read's slot and the tweak generator fails hold
+  repair (both after their second attempt), and several entries have no
+  run on the present RTL (see the known issues).
+- `make synth` has run on the present RTL for the small build only.
 
 ## Known issues
 
-- `make pnr` has not passed for its default list of 21 entries. In this
-  round five entries passed sign-off (`sj_regs` and `sj_tweak_jump` small,
-  round 2 of the encrypt lane and round 14 of both lanes), and `sj_aes_enc_round` and
-  `sj_aes_dec_round` (round 1) and `sj_egress` (small) passed in the round
-  before on RTL that this round did not change in logic. The others failed,
-  did not finish or were not run, as `doc/implementation.rst` lists with
-  their best figures.
-- `sj_scope`, `sj_xts_seq` and `sj_tweak_gen` each have a combinational
-  path from an input port to an output port (`ctx_scope_ns` to
-  `scope_ctx_entry`, `km_seq_key` to `seq_km_rd`, `jump_twk_valid` to
-  `twk_reg_err_valid`), which the half-cycle port budgets leave no time
-  for. Their small-build layouts fail setup after the clock tree by 406, 696
-  and 395 ps and were stopped there. Inside `sj_top` these paths run from
-  flop to flop and meet timing in `make synth`, and `make elab` checks only
-  the ports of `sj_top`. Each needs a register on one side in the RTL.
-- The large build's `sj_ctx` met setup after global routing (it was
-  -7.7 ps on `ctx_eg_hdr` after the clock tree), but its detailed route was
-  ended by the kernel's out-of-memory killer at 60% of the router's first
-  pass (4,832 violations open, 13.2 GB) with other layouts and CI beside
-  it. This was its second attempt, after one at 45% utilization that still
-  had 1,656 violations open after the router's second pass. The large
-  build's `sj_regs` was stopped in placement to keep memory for the small
-  units, and its earlier attempt at 45% had 12,491 violations open at 80%
-  of the router's first pass.
+- `make pnr` has not passed for its default list of 21 entries. On the
+  present RTL, or on RTL whose logic has not changed since, 10 entries pass
+  sign-off: `sj_egress`, `sj_cts`, `sj_regs` and `sj_tweak_jump` (small),
+  and rounds 1, 2 and 14 of both AES lanes (five of the rounds ran before
+  the S-boxes shared their inverter, proved equivalent). `doc/implementation.rst`
+  lists every run with its figures.
+- Both directions of `sj_xts_seq` (small) miss the output budget after the
+  clock tree, by 57.7 ps (encrypt) and 188.4 ps (decrypt): the key read's
+  slot (`seq_km_slot`) leaves about 12 levels of logic after a flop, and the
+  clock tree adds about 300 ps before it. This is the second attempt (the
+  first failed by 696 ps on a port-to-port path, now removed). The slot of
+  the next read has to be computed a cycle earlier so that it leaves a flop.
+- `sj_tweak_gen` (small) fails in the clock tree step: its inputs now go
+  straight into flops, and with the 100 ps minimum input delay every one of
+  them needs hold buffers once the tree adds its insertion delay. The
+  resizer stopped at its limit of 8,850 hold buffers with hold still
+  27.8 ps short. This is the second attempt (the first failed setup by
+  395 ps on a port-to-port path, now removed).
+- `sj_ingress` (small) missed hold at the fast corner by 6.8 ps on the write
+  data of the repacker's carry RAM. Its hold repair now aims at a 25 ps
+  margin, and that run had not finished when these figures were taken.
+- The large build's `sj_ingress`, `sj_egress`, `sj_ctx` and `sj_regs` have
+  no run on the present RTL. Their routes need 5 to 14 GB each, and the
+  large `sj_ingress` and `sj_regs` runs were ended by the kernel's
+  out-of-memory killer in detailed routing with four other routes beside
+  them. The large `sj_ctx` was ended the same way at 13.2 GB in an earlier
+  attempt.
+- Two small pieces of logic sit in `sj_top` between units and belong to no
+  layout entry: the lanes' input multiplexer (`sj_lane_feed`) and the
+  return of a tweak encryption to the generator. Their delay comes out of
+  the half-cycle budgets of their neighbours, which the unit layouts do not
+  see. `make synth` times them with the whole design.
 - The test plan's cover point for a full tweak queue is waived: a stalled
   sequencer has at most 7 units reserved ahead of it against 8 entries, so
   the queue's last entry is never used.
@@ -189,9 +197,9 @@ issue below is data corruption or a hang. What stands in the way:
   a chunk's last beat its last 16 bytes, is checked.
 - The key-clearing scan runs in `make test` on the small build only
   (`top-small_public-key_clear`). On the large build it passed when run by
-  hand on the present RTL (`make build/top_large_public/Vtb`, then
-  `+test=key_clear`, 5,989 checks), but
-  that model takes about 18 CPU minutes to build, so CI leaves it out.
+  hand on the RTL before the port path fixes (`make build/top_large_public/Vtb`,
+  then `+test=key_clear`, 5,989 checks) and was not run again since.
+  That model takes about 18 CPU minutes to build, so CI leaves it out.
 - A mid-unit start whose first chunk follows its descriptor at once holds
   that direction's planner for the setup time (up to about 440 cycles behind
   three other long jumps).
