@@ -213,3 +213,30 @@ exist yet says so.
        routing, detailed route not finished), ``unit-ctx``, ``top-small-latency``,
        ``top-large-latency``, ``top-small-throughput_small``,
        ``top-large-throughput_large_512``
+   * - DR21
+     - Every unit laid out alone under the half-cycle port budgets. Once the
+       AES lanes and the alpha jump moved into ``sj_top``, six units had a
+       path from an input port to an output port through logic alone, which
+       those budgets give no time: the namespace and slot readback
+       multiplexers of ``sj_scope`` and ``sj_keymgr``, the stealing unit's
+       bypass of ordinary pieces to the egress and its held-block credit,
+       the tweak generator's forwarding of jump results and readies, and
+       the sequencer's ingress join, key read and lane input multiplexer.
+       ``make elab`` checked only the ports of ``sj_top``.
+     - timing
+     - Each path now passes a flop inside one of the two units it joins,
+       with no cycle on a block's path: registered lookups in the scope
+       resolver and key manager, the egress merging the sequencer's pieces
+       with ``C_m`` itself, ready skids and registered results in the
+       tweak generator and the sequencer, and the key word and the tweak
+       slot's multiplexer moved beside the lanes in ``sj_top``
+       (``sj_lane_feed``). ``make unit-paths`` checks every layout entry
+       in ``make ci``.
+     - ``make unit-paths`` (21 of 21 entries), ``unit-scope``, ``unit-ctx``,
+       ``unit-keymgr``, ``unit-cts``, ``unit-egress``, ``unit-tweak``,
+       ``unit-seq_enc``, ``unit-seq_dec``, ``top-small-latency``,
+       ``top-large-latency``, ``top-small-select_readback``,
+       ``top-small-desc_meets_command``, ``top-small-tweak_rate``,
+       ``top-small-cts_stall_release``, ``make pnr`` (``sj_scope``,
+       ``sj_cts`` and ``sj_egress`` small; the sequencer and the tweak
+       generator still fail, see the known issues)
