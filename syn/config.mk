@@ -90,14 +90,6 @@ SJ_DENSITY_sj_ctx_large = 0.55
 export CORE_UTILIZATION ?= $(or $(SJ_UTILIZATION_$(SJ_UNIT)_$(SJ_BUILD)),45)
 export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 
-# The ingress repacker writes its carry RAM from flops placed beside the
-# macro, and after routing those writes came out up to 7 ps short of the
-# macro's hold time at the fast corner, so hold repair aims 25 ps past it
-SJ_HOLD_MARGIN_sj_ingress = 25
-ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)),)
-export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT))
-endif
-
 # Detailed placement may move a cell up to 100 um, because the resizer's
 # port buffers of sj_ctx can land under the macro halos, where 500 sites
 # is too short a reach to find a free site.
