@@ -637,10 +637,15 @@ gate-level reset check below, and the small egress netlist its chunk test.
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
 before and after, and the round modules have not changed otherwise.
 
-(b) The first run missed hold at the fast corner by up to 6.8 ps on the
-write data of the repacker's carry RAM, whose model asks for a long hold
-time. ``syn/config.mk`` now repairs hold in ``sj_ingress`` to a 25 ps
-margin, and that run had not finished when these figures were taken.
+(b) The run missed hold at the fast corner by up to 6.8 ps on the write
+data of the repacker's carry RAM, whose model asks for a long hold time.
+A second run with hold repaired to a 25 ps margin (``HOLD_SLACK_MARGIN``)
+failed in the clock tree step: the resizer stopped at its buffer limit
+after 2,542 hold buffers with 12.3 ps still missing, on the input flops of
+the ingress port and the write data of both RAMs. The margin was taken out
+of ``syn/config.mk`` again. The inputs that go straight into flops or RAM
+write ports need their hold delay somewhere else, for example a minimum
+input delay that matches the unit's own clock tree.
 
 (c) Both directions of the sequencer now pass the port path check, but the
 key read's slot (``seq_km_slot``) still leaves through about 12 levels of
@@ -660,8 +665,8 @@ on a port-to-port path that is now gone).
 
 Still running when these figures were taken: ``sj_scope@small`` (+304.1 ps after
 the clock tree, +270.6 ps after global routing, in detailed route), and
-``sj_keymgr@small``, ``sj_ctx@small`` and the retry of
-``sj_ingress@small``. Not run on the present RTL: the large build's
+``sj_keymgr@small``, ``sj_ctx@small``, ``sj_egress@large`` and round 1 of
+both lanes on the present RTL. Not run on the present RTL: the large build's
 ``sj_ingress``, ``sj_egress``, ``sj_ctx`` and ``sj_regs``. The large
 ``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
 kernel's out-of-memory killer in detailed routing (at 30% and 20% of the

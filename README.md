@@ -149,9 +149,12 @@ issue below is data corruption or a hang. What stands in the way:
   resizer stopped at its limit of 8,850 hold buffers with hold still
   27.8 ps short. This is the second attempt (the first failed setup by
   395 ps on a port-to-port path, now removed).
-- `sj_ingress` (small) missed hold at the fast corner by 6.8 ps on the write
-  data of the repacker's carry RAM. Its hold repair now aims at a 25 ps
-  margin, and that run had not finished when these figures were taken.
+- `sj_ingress` (small) misses hold at the fast corner by 6.8 ps on the
+  write data of the repacker's carry RAM. Repairing hold to a 25 ps margin
+  ran the resizer out of buffers in the clock tree step (2,542 hold
+  buffers, 12.3 ps still missing), so the margin was taken out again. The
+  tweak generator's failure has the same cause: inputs that go straight
+  into flops or RAM write ports against a 100 ps minimum input delay.
 - The large build's `sj_ingress`, `sj_egress`, `sj_ctx` and `sj_regs` have
   no run on the present RTL. Their routes need 5 to 14 GB each, and the
   large `sj_ingress` and `sj_regs` runs were ended by the kernel's
