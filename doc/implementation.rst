@@ -667,7 +667,7 @@ Still running when these figures were taken: ``sj_scope@small`` (+304.1 ps after
 the clock tree, +270.6 ps after global routing, in detailed route), and
 ``sj_keymgr@small``, ``sj_ctx@small``, ``sj_egress@large`` and round 1 of
 both lanes on the present RTL. Not run on the present RTL: the large build's
-``sj_ingress``, ``sj_egress``, ``sj_ctx`` and ``sj_regs``. The large
+``sj_ingress``, ``sj_ctx`` and ``sj_regs``. The large
 ``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
 kernel's out-of-memory killer in detailed routing (at 30% and 20% of the
 router's first pass, 5.2 and 6.6 GB, with four other routes beside them).

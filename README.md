@@ -156,7 +156,7 @@ issue below is data corruption or a hang. What stands in the way:
   tweak generator's failure has the same cause: inputs that go straight
   into flops or RAM write ports against a 100 ps minimum input delay.
 - The large build's `sj_ingress`, `sj_egress`, `sj_ctx` and `sj_regs` have
-  no run on the present RTL. Their routes need 5 to 14 GB each, and the
+  no finished run on the present RTL. Their routes need 5 to 14 GB each, and the
   large `sj_ingress` and `sj_regs` runs were ended by the kernel's
   out-of-memory killer in detailed routing with four other routes beside
   them. The large `sj_ctx` was ended the same way at 13.2 GB in an earlier
