@@ -592,6 +592,16 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 0
      - 0
      - pass (a)
+   * - ``sj_keymgr@small``
+     - 
+     - 
+     - -40.5 at detailed placement
+     - 
+     - 
+     - 
+     - 
+     - 
+     - fail (e)
    * - ``sj_ingress@small``
      - 13,962 and 5 macros
      - 2,915
@@ -663,9 +673,17 @@ hold buffers with hold still 27.8 ps short, and the run failed in the clock
 tree step. This was the second attempt (the first failed setup by -395 ps
 on a port-to-port path that is now gone).
 
+(e) The zeroize slot from the register file (``reg_km_zero_slot``) is
+compared with the slot of each key port's write and clears the write data
+of every key RAM through about ten levels of compare and a long buffer
+tree, which misses the input budget by 40.5 ps before the clock tree. The
+clock tree step then failed to place one of its dummy load cells
+(``clkload3``). This was the first complete attempt. Registering the slot
+compare inside the key manager is the fix for the path.
+
 Still running when these figures were taken: ``sj_scope@small`` (+304.1 ps after
 the clock tree, +270.6 ps after global routing, in detailed route), and
-``sj_keymgr@small``, ``sj_ctx@small``, ``sj_egress@large`` and round 1 of
+``sj_ctx@small``, ``sj_egress@large`` and round 1 of
 both lanes on the present RTL. Not run on the present RTL: the large build's
 ``sj_ingress``, ``sj_ctx`` and ``sj_regs``. The large
 ``sj_ingress`` and ``sj_regs`` runs of this set were ended by the

@@ -156,6 +156,10 @@ issue below is data corruption or a hang. What stands in the way:
   buffers, 12.3 ps still missing), so the margin was taken out again. The
   tweak generator's failure has the same cause: inputs that go straight
   into flops or RAM write ports against a 100 ps minimum input delay.
+- `sj_keymgr` (small) misses its input budget by 40.5 ps before the clock
+  tree, from the zeroize slot (`reg_km_zero_slot`) through the slot compare
+  to the write data of every key RAM, and its clock tree step failed to
+  place one dummy load cell. The slot compare has to be registered.
 - The large build's `sj_ingress`, `sj_egress`, `sj_ctx` and `sj_regs` have
   no finished run on the present RTL. Their routes need 5 to 14 GB each, and the
   large `sj_ingress` and `sj_regs` runs were ended by the kernel's
