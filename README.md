@@ -126,8 +126,9 @@ issue below is data corruption or a hang. What stands in the way:
 - `make pnr` has not passed for its default list. The sequencer misses its
   output budget on the key read's slot, the tweak generator and the small
   ingress unit miss hold on inputs that go straight into flops or RAM write
-  ports (each after its second attempt), and several entries have no
-  finished run on the present RTL (see the known issues).
+  ports (each after its second attempt), the key manager misses an input
+  budget, and several entries have no finished run on the present RTL (see
+  the known issues).
 - `make synth` has run on the present RTL for the small build only.
 
 ## Known issues
