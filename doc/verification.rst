@@ -709,8 +709,10 @@ their reasons: state-case default arms that no encoding reaches, the alpha
 table's default arm, an elaboration-time function of the scope resolver, and
 the cover point of a full tweak queue.
 
-In the last ``.ci/run`` on a clean clone, ``make coverage`` counted 616 of
-618 lines (99.7%) and 840 of 840 branches (100%) over ``rtl/``, with 12
-points waived, and the one cover property was hit. The two lines left are
+In the last ``.ci/run`` on a clean clone, 105 tests passed (16 unit, 89
+top-level), and with the waivers as they now stand its coverage data gives
+625 of 627 lines (99.7%) and 868 of 868 branches (100%) over ``rtl/``, with
+11 points waived, and 139 of the 140 cover properties hit with the full
+tweak queue waived. The two lines left are
 in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
 large build) were measured on an earlier RTL and are not repeated here.
