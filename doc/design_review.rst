@@ -238,5 +238,5 @@ exist yet says so.
        ``top-large-latency``, ``top-small-select_readback``,
        ``top-small-desc_meets_command``, ``top-small-tweak_rate``,
        ``top-small-cts_stall_release``, ``make pnr`` (``sj_scope``,
-       ``sj_cts`` and ``sj_egress`` small; the sequencer and the tweak
-       generator still fail, see the known issues)
+       ``sj_cts`` and ``sj_egress`` small pass; the sequencer and the tweak
+       generator still fail on other paths, see the known issues)

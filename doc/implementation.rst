@@ -512,6 +512,16 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 0
      - 0
      - pass
+   * - ``sj_scope@small``
+     - 28,837
+     - 3,550
+     - 285.3
+     - 42.0
+     - 599.8
+     - 43.7
+     - 0
+     - 0
+     - pass
    * - ``sj_regs@small``
      - 13,910
      - 1,605
@@ -681,9 +691,7 @@ clock tree step then failed to place one of its dummy load cells
 (``clkload3``). This was the first complete attempt. Registering the slot
 compare inside the key manager is the fix for the path.
 
-Still running when these figures were taken: ``sj_scope@small`` (+304.1 ps after
-the clock tree, +270.6 ps after global routing, in detailed route), and
-``sj_ctx@small``, ``sj_egress@large`` and round 1 of
+Still running when these figures were taken: ``sj_ctx@small``, ``sj_egress@large`` and round 1 of
 both lanes on the present RTL. Not run on the present RTL: the large build's
 ``sj_ingress``, ``sj_ctx`` and ``sj_regs``. The large
 ``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
