@@ -551,7 +551,7 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 45.1
      - 0
      - 0
-     - pass (a)
+     - pass
    * - ``sj_aes_enc_round:2``
      - 12,188
      - 1,503
@@ -581,7 +581,7 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 44.8
      - 0
      - 0
-     - pass (a)
+     - pass
    * - ``sj_aes_dec_round:2``
      - 12,845
      - 1,599
@@ -655,7 +655,9 @@ gate-level reset check below, and the small egress netlist its chunk test.
 
 (a) Run on RTL from before the S-boxes started sharing
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
-before and after, and the round modules have not changed otherwise.
+before and after, and the round modules have not changed otherwise. Round 1
+of both lanes was laid out again on the present RTL and gave exactly the
+figures of its earlier run.
 
 (b) The run missed hold at the fast corner by up to 6.8 ps on the write
 data of the repacker's carry RAM, whose model asks for a long hold time.
@@ -691,8 +693,9 @@ clock tree step then failed to place one of its dummy load cells
 (``clkload3``). This was the first complete attempt. Registering the slot
 compare inside the key manager is the fix for the path.
 
-Still running when these figures were taken: ``sj_ctx@small``, ``sj_egress@large`` and round 1 of
-both lanes on the present RTL. Not run on the present RTL: the large build's
+Still running when these figures were taken: ``sj_ctx@small`` (+82.0 ps
+after the clock tree) and ``sj_egress@large`` (+265.1 ps after the clock
+tree), both in detailed route. Not run on the present RTL: the large build's
 ``sj_ingress``, ``sj_ctx`` and ``sj_regs``. The large
 ``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
 kernel's out-of-memory killer in detailed routing (at 30% and 20% of the

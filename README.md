@@ -106,7 +106,7 @@ with any data, or by a reset.
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, a passed byte reached at step 29, undecided, not in `make ci` | | `make formal` |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,400 checks, 1,145 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on the present RTL or on RTL unchanged in logic (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq` (both), `sj_tweak_gen`, `sj_ingress` and `sj_keymgr` small fail; `sj_ctx` small and the large `sj_egress` not finished; the large `sj_ingress`, `sj_ctx` and `sj_regs` not run on the present RTL | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on the present RTL or on RTL unchanged in logic (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq` (both), `sj_tweak_gen`, `sj_ingress` and `sj_keymgr` small fail; `sj_ctx` small and the large `sj_egress` still routing; the large `sj_ingress`, `sj_ctx` and `sj_regs` not run on the present RTL | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 52.2 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 5,425 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -136,7 +136,7 @@ issue below is data corruption or a hang. What stands in the way:
 - `make pnr` has not passed for its default list of 21 entries. On the
   present RTL, or on RTL whose logic has not changed since, 11 entries pass
   sign-off: `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs` and `sj_tweak_jump` (small),
-  and rounds 1, 2 and 14 of both AES lanes (five of the rounds ran before
+  and rounds 1, 2 and 14 of both AES lanes (three of the rounds ran before
   the S-boxes shared their inverter, proved equivalent). `doc/implementation.rst`
   lists every run with its figures.
 - Both directions of `sj_xts_seq` (small) miss the output budget after the
