@@ -361,15 +361,19 @@ same cells and flops for ``sj_top`` before and after.
 
 The small build was synthesized again after that split, with the same
 scripts, and gave the same worst slack of +91 ps (TNS 0) with 503,645
-cells, 79,293 um2 and 48 macros. That run is the netlist of the netlist
-test below. Neither build has been synthesized since the AES lanes, the
-large build's tweak lane and the alpha jump moved into ``sj_top`` beside
-their units, since the S-boxes started sharing ``sj_aes_field_inv``, or
-since the two reset fixes described under the gate-level reset check. The
-moves change only the hierarchy, the S-box change was proved equivalent by
-a SAT miter in Yosys for both S-boxes, and ``make elab`` counts the same
-86,320 cells and 1,804 flops for the small ``sj_top`` as before the moves.
-The table above keeps the instance names of the earlier hierarchy.
+cells, 79,293 um2 and 48 macros. The table above keeps the instance names
+of that hierarchy.
+
+On the present RTL, after the AES lanes, the large build's tweak lane and
+the alpha jump moved into ``sj_top``, the S-boxes started sharing
+``sj_aes_field_inv`` and every unit lost its port-to-port paths, only the
+small build has been synthesized again. Its worst slack is +236 ps (the
+decrypt lane, 30 levels from a sequencer flop into round 1), the total
+negative slack is 0, and it has 514,593 cells, 80,662 um2 and 48 macros,
+in 28 minutes of Yosys. That run is the netlist of the netlist test below.
+The key word now reaches the lanes straight from the key manager's RAM,
+which took the key read port out of the worst path. The large build was
+not synthesized on the present RTL.
 
 The paths that failed in the run before, and their fixes in the RTL:
 
