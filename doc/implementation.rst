@@ -952,3 +952,5 @@ What was not run
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
   nor was the large build's netlist, and no run used SDF timing.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.
+* The large build was not synthesized on the present RTL. Its last
+  ``make synth`` figures above come from the RTL before the planner split.
