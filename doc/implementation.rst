@@ -366,14 +366,46 @@ of that hierarchy.
 
 On the present RTL, after the AES lanes, the large build's tweak lane and
 the alpha jump moved into ``sj_top``, the S-boxes started sharing
-``sj_aes_field_inv`` and every unit lost its port-to-port paths, only the
-small build has been synthesized again. Its worst slack is +236 ps (the
-decrypt lane, 30 levels from a sequencer flop into round 1), the total
-negative slack is 0, and it has 514,593 cells, 80,662 um2 and 48 macros,
-in 28 minutes of Yosys. That run is the netlist of the netlist test below.
+``sj_aes_field_inv`` and every unit lost its port-to-port paths, both
+builds were synthesized again with the same scripts, one after the other
+on the shared machine. Both meet 1739 ps with every path and leave no
+memory over 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Worst slack (ps)
+     - Worst path
+     - Worst from a flop (ps)
+     - TNS (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+     - Yosys run time
+   * - small
+     - +236
+     - sequencer flop into round 1 of the decrypt lane, 30 levels
+     - +236
+     - 0
+     - 514,593
+     - 80,662
+     - 48
+     - 28 min
+   * - large
+     - +195
+     - ``dec_in_tuser_bytes`` into the decrypt ingress, 14 levels
+     - +201 (sequencer flop into round 1 of a decrypt lane, 31 levels)
+     - 0
+     - 1,118,763
+     - 171,350
+     - 94
+     - 70 min
+
 The key word now reaches the lanes straight from the key manager's RAM,
-which took the key read port out of the worst path. The large build was
-not synthesized on the present RTL.
+which took the key read port out of the worst path. The small run is the
+netlist of the netlist test below. The per-instance table above is from the
+earlier runs and was not redone.
 
 The paths that failed in the run before, and their fixes in the RTL:
 
@@ -952,5 +984,3 @@ What was not run
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
   nor was the large build's netlist, and no run used SDF timing.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.
-* The large build was not synthesized on the present RTL. Its last
-  ``make synth`` figures above come from the RTL before the planner split.

@@ -99,7 +99,7 @@ with any data, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +236 ps, TNS 0, 514,593 cells, 80,662 um2, 48 macros | +67 ps, 1,118,495 cells (RTL before the planner split, the port path fixes and the hierarchy moves) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +236 ps, TNS 0, 514,593 cells, 80,662 um2, 48 macros | +195 ps, TNS 0, 1,118,763 cells, 171,350 um2, 94 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 625 of 627 lines (99.7%), 868 of 868 branches, with 11 waived points | | `make coverage` |
@@ -118,8 +118,9 @@ costs its direction about one cipher latency of idle slots.
 Release 1.0 is not declared yet. A release needs `make ci` with every
 formal task, `make pnr` for its whole default list and `make synth` to pass
 on the same main, with every feature of the requirements and no known data
-corruption or hang. Every feature is built, `make ci` passes, and no known
-issue below is data corruption or a hang. What stands in the way:
+corruption or hang. Every feature is built, `make ci` passes, `make synth` passes for both
+builds on the present RTL, and no known issue below is data corruption or
+a hang. What stands in the way:
 
 - The top-level order and no-plaintext proof does not finish, so `make ci`
   runs `make formal` without it.
@@ -129,7 +130,6 @@ issue below is data corruption or a hang. What stands in the way:
   ports (each after its second attempt), the key manager misses an input
   budget, and several entries have no finished run on the present RTL (see
   the known issues).
-- `make synth` has run on the present RTL for the small build only.
 
 ## Known issues
 
