@@ -136,7 +136,7 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-The table gives the last run of both builds, with slacks in picoseconds at
+The table gives an earlier run of both builds, with slacks in picoseconds at
 the slow corner. "From flop" is the worst path that starts at a flop or a
 macro, and "worst" also counts paths from input ports. ``g_dir[0]`` is the
 encrypt direction and ``g_dir[1]`` the decrypt direction. The stealing unit
