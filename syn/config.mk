@@ -94,3 +94,22 @@ export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 # port buffers of sj_ctx can land under the macro halos, where 500 sites
 # is too short a reach to find a free site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
+
+# Hold repair. A unit whose wide inputs land straight in flops needs a chain
+# of hold buffers on every such bit, because its own clock tree is later than
+# the 100 ps minimum input delay. The resizer stops at a fifth of the
+# instance count, which such a unit can exceed, so for these units we run
+# the repair after clock tree synthesis ourselves with a higher cap. The
+# small ingress unit also gets a 15 ps hold margin, because routing took
+# 6.8 ps of hold from its carry RAM write data at the fast corner.
+SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
+SJ_HOLD_BUFFERS_sj_ingress_small = 40
+SJ_HOLD_MARGIN_sj_ingress_small = 15
+ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
+export SJ_HOLD_BUFFER_PERCENT = $(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD))
+endif
+ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),)
+export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD))
+endif
