@@ -323,6 +323,18 @@ Test plan
      - egress stalled for 100 to 1500 cycles at a time and released for
        single cycles, then ready 5% of cycles, units of 520, 31, 4097 and
        24 bytes on both directions, half of the I/Os cut at every held block
+   * - tailed units whose key changes at every unit under egress bursts
+     - ``cts_key_contention``
+     - four rounds of tailed I/Os on 48 contexts (96 in the large build) in
+       both directions, tails of 1 to 15 bytes each arriving in a later chunk
+       than its held block, rotation and linear scopes that move to another
+       slot at every unit (mostly of the other key size) and differ between
+       neighbouring contexts, egress closed for 400 to 1500 cycles at a time
+       so that the ingress stalls, a load and a zeroize of unused slots beside
+       the traffic, and two I/Os a round whose slot is zeroized after the
+       blocks ahead of their held block have left and before their tail is
+       sent. Those must leave the earlier blocks correct and zeros with the
+       error flag from the held block on, with code 13
    * - select registers read back
      - ``select_readback``
      - ``NS_SEL``, ``SLOT_SEL`` and ``CTX_SEL`` written and their state

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <memory>
+#include <set>
 
 #include "tb_env.h"
 
@@ -572,6 +573,347 @@ void cts_stall_release(Env& env) {
   env.check_status_regs();
 }
 
+// Slots of the four traffic namespaces, AES-128 on even slots and AES-256 on odd ones. The
+// rotations give every unit another slot than the one before it, and the linear scope changes
+// slot at every unit over its four units.
+constexpr uint32_t kTrafficSlots = 13;
+constexpr uint32_t kLinearFirst = 5000;
+constexpr uint32_t kVictimNs = 4;
+constexpr uint32_t kVictimSlot = 13;
+constexpr uint32_t kSpareSlot = 20;
+constexpr uint32_t kSpareSlots = 4;
+constexpr uint64_t kZeroizeLimit = 96;
+
+sj::NsConfig contention_ns(uint32_t ns, uint32_t unit_bytes) {
+  sj::NsConfig cfg;
+  cfg.unit_bytes = unit_bytes;
+  cfg.limit44 = true;
+  if (ns == 3) {
+    cfg.base = 9;
+    cfg.first = kLinearFirst;
+    cfg.last = kLinearFirst + 3;
+    return cfg;
+  }
+  const uint32_t bases[] = {0, 4, 7};
+  const uint32_t moduli[] = {4, 3, 2};
+  cfg.rotate = true;
+  cfg.base = bases[ns];
+  cfg.modulus = moduli[ns];
+  cfg.first = 0;
+  cfg.last = 1ull << 30;
+  return cfg;
+}
+
+// Whole tailed units from any full block of the first unit, cut at every held block so that
+// each tail comes in a later chunk, and sometimes at a few random bytes as well
+IoSpec contention_io(Env& env, uint32_t ctx, uint32_t ns, const sj::NsConfig& cfg) {
+  const uint32_t unit_bytes = cfg.unit_bytes;
+  const uint32_t full = unit_bytes / 16;
+  const uint32_t max_units = std::min<uint32_t>(4, 4096 / unit_bytes + 1);
+  const uint32_t units = static_cast<uint32_t>(env.rand_range(1, max_units));
+  const uint32_t block =
+      full > 1 && env.chance(20) ? static_cast<uint32_t>(env.rand_range(1, full - 1)) : 0;
+  const uint64_t unit = cfg.rotate ? env.rand_range(0, 1ull << 20)
+                                   : env.rand_range(cfg.first, cfg.last + 1 - units);
+  const uint32_t bytes = units * unit_bytes - 16 * block;
+  IoSpec io = env.make_io(ctx, env.chance(50) ? kEnc : kDec, ns, unit, bytes,
+                          [](uint32_t left) { return left; });
+  io.block = block;
+  std::vector<uint64_t> points = held_ends(unit_bytes, block, bytes, env.chance(50));
+  const int extra = static_cast<int>(env.rand_range(0, 2));
+  for (int i = 0; i < extra; i++) points.push_back(env.rand_range(1, bytes - 1));
+  io.chunks = cut(bytes, points);
+  return io;
+}
+
+struct TailCount {
+  uint64_t units = 0;
+  uint64_t split = 0;
+};
+
+// Counts the tails of an I/O and stops the test if one shares a chunk with its held block
+void count_tails(Env& env, const IoSpec& io, uint32_t unit_bytes, TailCount& count) {
+  std::set<uint64_t> ends;
+  uint64_t offset = 0;
+  for (uint32_t size : io.chunks) {
+    offset += size;
+    ends.insert(offset);
+  }
+  const uint64_t start = 16ull * io.block;
+  for (uint64_t unit_start = 0; unit_start < start + io.bytes; unit_start += unit_bytes) {
+    const uint64_t held_end = unit_start + unit_bytes / 16 * 16 - start;
+    const uint64_t unit_end = unit_start + unit_bytes - start;
+    if (ends.count(held_end) == 0) env.fail("test setup: a tail shares a chunk with its held block");
+    count.units++;
+    auto inside = ends.upper_bound(held_end);
+    if (inside != ends.end() && *inside < unit_end) count.split++;
+  }
+}
+
+// An I/O on the victim slot that stops after a held block until the slot has been zeroized.
+// The chunks up to that held block are sent first, the rest after the zeroize.
+struct Victim {
+  IoSpec io;
+  uint32_t unit_bytes = 0;
+  uint32_t prefix_in = 0;
+  uint32_t prefix_out = 0;
+  size_t prefix_chunks = 0;
+};
+
+Victim make_victim(Env& env, uint32_t ctx, uint32_t unit_bytes) {
+  Victim v;
+  v.unit_bytes = unit_bytes;
+  const uint32_t units = static_cast<uint32_t>(env.rand_range(2, 3));
+  const uint32_t before = static_cast<uint32_t>(env.rand_range(0, units - 2));
+  const uint32_t full = unit_bytes / 16;
+  v.io = env.make_io(ctx, env.chance(50) ? kEnc : kDec, kVictimNs, env.rand_range(0, 100000),
+                     units * unit_bytes, [](uint32_t left) { return left; });
+  v.prefix_in = before * unit_bytes + 16 * full;
+  v.prefix_out = before * unit_bytes + 16 * (full - 1);
+  std::vector<uint64_t> points = held_ends(unit_bytes, 0, v.io.bytes, env.chance(50));
+  points.push_back(env.rand_range(1, v.io.bytes - 1));
+  v.io.chunks = cut(v.io.bytes, points);
+  uint64_t offset = 0;
+  while (offset < v.prefix_in) offset += v.io.chunks[v.prefix_chunks++];
+  return v;
+}
+
+void post_victim_chunks(Env& env, const Victim& v, size_t first, size_t last) {
+  uint64_t offset = 0;
+  for (size_t k = 0; k < first; k++) offset += v.io.chunks[k];
+  for (size_t k = first; k < last; k++) {
+    const uint32_t size = v.io.chunks[k];
+    env.post_chunk(v.io.dir, v.io.ctx,
+                   Bytes(v.io.payload.begin() + static_cast<long>(offset),
+                         v.io.payload.begin() + static_cast<long>(offset + size)));
+    offset += size;
+  }
+}
+
+// Tailed units on many contexts and both directions, with the slot and key size changing at
+// every unit and between neighbouring contexts, against an egress that closes for hundreds of
+// cycles at a time. Loads and zeroizes of unused slots run beside the traffic, and a few I/Os
+// have their slot zeroized between a held block and its tail.
+void cts_key_contention(Env& env) {
+  env.start();
+  env.set_gap(3);
+  env.set_capture(true);
+
+  // Egress bursts
+  struct Bursts {
+    bool open = true;
+    uint64_t until = 0;
+    uint64_t stalled = 0;
+    uint64_t closed = 0;
+    uint64_t closed_stalling = 0;
+  } bursts;
+  env.set_ready(Ready::Bursty);
+  env.set_cycle_hook([&env, &bursts] {
+    if (env.cycle() < bursts.until) return;
+    const uint64_t stalled = env.ingress_stalled(kEnc) + env.ingress_stalled(kDec);
+    if (bursts.open) {
+      env.set_ready(Ready::Random, 0);
+      bursts.until = env.cycle() + env.rand_range(400, 1500);
+      bursts.stalled = stalled;
+    } else {
+      env.set_ready(Ready::Bursty);
+      bursts.until = env.cycle() + env.rand_range(50, 400);
+      bursts.closed++;
+      if (stalled > bursts.stalled) bursts.closed_stalling++;
+    }
+    bursts.open = !bursts.open;
+  });
+
+  // Keys
+  for (uint32_t slot = 0; slot < kTrafficSlots; slot++) {
+    env.load_key(slot, slot % 2 == 1, env.random_key(slot % 2 == 1));
+  }
+  bool victim_key256 = false;
+  env.load_key(kVictimSlot, victim_key256, env.random_key(victim_key256));
+  std::vector<bool> spare_loaded(kSpareSlots, false);
+  for (uint32_t k = 0; k < 2; k++) {
+    env.load_key(kSpareSlot + k, k == 1, env.random_key(k == 1));
+    spare_loaded[k] = true;
+  }
+
+  const uint32_t half = env.build().num_ctx > 64 ? 48 : 24;
+  const uint32_t victim_ctx = env.build().num_ctx - 8;
+  const int rounds = 4;
+  const uint32_t victims_per_round = 2;
+  std::vector<uint32_t> tails;
+  for (uint32_t tail = 1; tail <= 15; tail++) tails.push_back(tail);
+  std::shuffle(tails.begin(), tails.end(), env.rng());
+  tails.push_back(static_cast<uint32_t>(env.rand_range(1, 15)));
+  const uint32_t full_choices[] = {1, 2, 3, 4, 7, 33};
+
+  TailCount tail_count;
+  uint64_t io_count = 0;
+  uint64_t victims = 0;
+  uint64_t beside = 0;
+  uint64_t worst_zeroize = 0;
+  std::vector<bool> clean(env.build().num_ctx, false);
+
+  auto zeroize_checked = [&](uint32_t slot) {
+    ZeroizeTiming t = env.zeroize_timed(slot);
+    env.check((t.status & 2u) != 0 && ((t.status >> 8) & 0xFFu) == slot,
+              format("ZERO_STATUS 0x%" PRIx64 " after the zeroize of slot %" PRIu64, t.status,
+                     slot));
+    env.check(t.busy_read <= t.write + kZeroizeLimit,
+              format("zeroize of slot %" PRIu64 " still busy %" PRIu64 " cycles after its write",
+                     slot, t.busy_read - t.write));
+    worst_zeroize = std::max(worst_zeroize, t.done_read - t.write);
+  };
+
+  for (int round = 0; round < rounds; round++) {
+    // Namespaces with this round's unit sizes
+    std::vector<sj::NsConfig> cfgs;
+    for (uint32_t ns = 0; ns < 4; ns++) {
+      const uint32_t full = full_choices[env.rand_range(0, 5)];
+      cfgs.push_back(contention_ns(ns, 16 * full + tails[4 * static_cast<size_t>(round) + ns]));
+    }
+    const uint32_t victim_unit =
+        16 * full_choices[env.rand_range(1, 4)] + static_cast<uint32_t>(env.rand_range(1, 15));
+    for (uint32_t ns = 0; ns <= kVictimNs; ns++) {
+      if (round > 0) env.disable_ns(ns);
+      env.commit_ns(ns, ns < 4 ? cfgs[ns] : linear_ns(kVictimSlot, victim_unit));
+    }
+    // The commands age past the exposure margin, so every traffic I/O is compared exactly
+    env.run(200);
+
+    // Traffic and victims
+    std::vector<IoSpec> first_half;
+    std::vector<IoSpec> second_half;
+    for (uint32_t pass = 0; pass < 2; pass++) {
+      for (uint32_t ctx = 0; ctx < 2 * half; ctx++) {
+        const uint32_t ns = ctx % 4;
+        IoSpec io = contention_io(env, ctx, ns, cfgs[ns]);
+        count_tails(env, io, cfgs[ns].unit_bytes, tail_count);
+        (ctx < half ? first_half : second_half).push_back(io);
+        clean[ctx] = true;
+        io_count++;
+      }
+    }
+    std::vector<Victim> round_victims;
+    for (uint32_t k = 0; k < victims_per_round; k++) {
+      const uint32_t ctx = victim_ctx + victims_per_round * static_cast<uint32_t>(round) + k;
+      round_victims.push_back(make_victim(env, ctx, victim_unit));
+      count_tails(env, round_victims.back().io, victim_unit, tail_count);
+      env.captured(round_victims.back().io.dir, ctx).clear();
+    }
+    env.post_interleaved(first_half, half);
+    for (const Victim& v : round_victims) {
+      const IoSpec& io = v.io;
+      const int64_t id = env.post_desc(make_desc(io.ctx, io.dir, io.ns, io.unit, io.bytes));
+      env.post_chunk(io.dir, io.ctx,
+                     Bytes(io.payload.begin(), io.payload.begin() + io.chunks[0]), id);
+      post_victim_chunks(env, v, 1, v.prefix_chunks);
+    }
+    env.post_interleaved(second_half, half);
+
+    // Load beside the traffic
+    env.run(env.rand_range(200, 1500));
+    uint32_t spare = 0;
+    while (spare_loaded[spare]) spare++;
+    env.check(env.ingress_queued(kEnc) + env.ingress_queued(kDec) > 0,
+              format("traffic queued at the load of slot %" PRIu64, kSpareSlot + spare));
+    const bool spare_key256 = round % 2 == 0;
+    env.load_key(kSpareSlot + spare, spare_key256, env.random_key(spare_key256));
+    spare_loaded[spare] = true;
+    env.check(env.pending(), "traffic still running after the load beside it");
+    beside++;
+
+    // Zeroize under the victims once everything before their held blocks has left. A victim
+    // unit has at least two full blocks, so some block comes out ahead of each held block, and
+    // the held block follows it through the lane within the extra cycles.
+    for (const Victim& v : round_victims) {
+      env.wait_until([&] { return env.captured(v.io.dir, v.io.ctx).size() >= v.prefix_out; },
+                     400000, "the victims' blocks before their held block");
+    }
+    env.run(64);
+    env.check(env.ingress_queued(kEnc) + env.ingress_queued(kDec) > 0,
+              "traffic queued at the zeroize of the victim slot");
+    const SlotKey victim_key = env.slot_keys(kVictimSlot).back();
+    zeroize_checked(kVictimSlot);
+    for (const Victim& v : round_victims) {
+      post_victim_chunks(env, v, v.prefix_chunks, v.io.chunks.size());
+    }
+
+    // Zeroize beside the traffic
+    env.run(env.rand_range(0, 800));
+    uint32_t loaded = 0;
+    while (!spare_loaded[loaded] || loaded == spare) loaded++;
+    env.check(env.ingress_queued(kEnc) + env.ingress_queued(kDec) > 0,
+              format("traffic queued at the zeroize of slot %" PRIu64, kSpareSlot + loaded));
+    zeroize_checked(kSpareSlot + loaded);
+    spare_loaded[loaded] = false;
+    env.check(env.pending(), "traffic still running after the zeroize beside it");
+    beside++;
+
+    env.drain(4000000);
+
+    // The victims' blocks before the held block left before the zeroize and are correct, and
+    // the stealing pair has its last beat after the zeroize was done, so it and every later
+    // piece fail with code 13
+    for (const Victim& v : round_victims) {
+      const IoSpec& io = v.io;
+      const Bytes& out = env.captured(io.dir, io.ctx);
+      Bytes want(io.bytes, 0);
+      for (uint32_t at = 0; at + v.unit_bytes <= v.prefix_in + 16; at += v.unit_bytes) {
+        if (!sj::xts_unit(victim_key.key256, victim_key.key.data(), io.unit + at / v.unit_bytes,
+                          io.dir == kDec, io.payload.data() + at, want.data() + at,
+                          v.unit_bytes)) {
+          env.fail("OpenSSL XTS failed");
+        }
+      }
+      std::fill(want.begin() + v.prefix_out, want.end(), 0);
+      env.check(out == want,
+                std::string(dir_name(io.dir)) +
+                    format(" victim ctx %" PRIu64 " with %" PRIu64 "-byte units: %" PRIu64
+                           " bytes correct before the held block and zeros after it",
+                           io.ctx, v.unit_bytes, v.prefix_out));
+      env.wr(sj::reg::kCtxSel, io.ctx);
+      const uint32_t code = (env.rd_raw(sj::reg::kCtxState) >> 8) & 0x1Fu;
+      env.check(code == sj::kErrSlot,
+                format("victim ctx %" PRIu64 " holds code %" PRIu64 ", expected 13", io.ctx, code));
+      env.check_ctx_code(io.ctx);
+      victims++;
+    }
+    env.check(env.stats().exposed_ios == victims && env.stats().failed_ios == victims,
+              format("%" PRIu64 " I/Os met a command and %" PRIu64 " failed, expected the %" PRIu64
+                     " victims",
+                     env.stats().exposed_ios, env.stats().failed_ios, victims));
+    for (uint32_t ctx = 0; ctx < 2 * half; ctx++) {
+      if (clean[ctx]) env.expect_ctx_error(ctx, sj::kErrNone);
+    }
+
+    // Victim slot back with the other key size
+    victim_key256 = !victim_key256;
+    env.load_key(kVictimSlot, victim_key256, env.random_key(victim_key256));
+    for (int dir = 0; dir < 2; dir++) {
+      for (uint32_t ctx = 0; ctx < env.build().num_ctx; ctx++) env.captured(dir, ctx).clear();
+    }
+  }
+  env.set_cycle_hook(nullptr);
+
+  env.check(env.stats().certain_fail_pieces >= victims,
+            format("%" PRIu64 " pieces failed by the zeroize timing, expected at least %" PRIu64,
+                   env.stats().certain_fail_pieces, victims));
+  env.check(bursts.closed_stalling > 0, "no closed egress burst stalled the ingress");
+  env.check_ctx_codes();
+  env.check_status_regs();
+  char text[512];
+  std::snprintf(text, sizeof(text),
+                "%" PRIu64 " I/Os, %" PRIu64 " units each with its tail in a later chunk than "
+                "its held block (%" PRIu64 " tails split over more than one chunk), %" PRIu64
+                " victims zeroized between held block and tail, "
+                "%" PRIu64 " slot commands beside traffic, %" PRIu64 " of %" PRIu64
+                " closed egress bursts stalled ingress, worst zeroize %" PRIu64 " cycles, %" PRIu64
+                " checks",
+                io_count + victims, tail_count.units, tail_count.split, victims, beside,
+                bursts.closed_stalling, bursts.closed, worst_zeroize, env.checks());
+  env.note(text);
+}
+
 const int registered[] = {
     register_test("cts_units", 301, cts_units),
     register_test("cts_tails", 302, cts_tails),
@@ -582,6 +924,7 @@ const int registered[] = {
     register_test("cts_throughput", 307, cts_throughput),
     register_test("cts_reset_held", 308, cts_reset_held),
     register_test("cts_stall_release", 309, cts_stall_release),
+    register_test("cts_key_contention", 310, cts_key_contention),
 };
 
 }  // namespace

@@ -93,6 +93,9 @@ TOP_TESTS += \
   large:new_io_after_carry \
   large:random_start \
   large:cts_reset_held
+TOP_TESTS += \
+  small:cts_key_contention \
+  large:cts_key_contention
 
 # Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
 # SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
