@@ -90,6 +90,19 @@ sj::NsConfig linear_ns(uint32_t base, uint32_t unit_bytes, uint64_t first, uint6
   return cfg;
 }
 
+sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, uint64_t first,
+                         uint64_t last, bool limit44) {
+  sj::NsConfig cfg;
+  cfg.rotate = true;
+  cfg.base = base;
+  cfg.modulus = modulus;
+  cfg.unit_bytes = unit_bytes;
+  cfg.first = first;
+  cfg.last = last;
+  cfg.limit44 = limit44;
+  return cfg;
+}
+
 Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
     : test_(test),
       context_(context),

@@ -439,6 +439,8 @@ int register_test(const std::string& name, uint64_t seed, TestFn fn, int verilat
 // Shared helpers for tests
 sj::NsConfig linear_ns(uint32_t base, uint32_t unit_bytes, uint64_t first = 0,
                        uint64_t last = (1ull << 20) - 1);
+sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, uint64_t first = 0,
+                         uint64_t last = 1ull << 30, bool limit44 = false);
 std::string hex(const uint8_t* data, size_t n);
 
 }  // namespace tb

@@ -290,13 +290,7 @@ void model_selftest(Env& env) {
     linear.shift = 3;
     linear.limit44 = false;
     env.check(bench.commit(0, linear) == sj::kCommitOk, "linear commit");
-    sj::NsConfig rotation;
-    rotation.rotate = true;
-    rotation.modulus = 3;
-    rotation.base = 8;
-    rotation.unit_bytes = 512;
-    rotation.first = UINT64_MAX - 15;
-    rotation.last = UINT64_MAX;
+    const sj::NsConfig rotation = rotation_ns(8, 3, 512, UINT64_MAX - 15, UINT64_MAX);
     env.check(bench.commit(1, rotation) == sj::kCommitOk, "rotation commit");
     struct Case {
       uint32_t ns;

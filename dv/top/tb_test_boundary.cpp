@@ -518,15 +518,7 @@ void tweak_rate(Env& env) {
   env.set_gap(0);
   env.load_slots(0, 8);
   env.commit_ns(0, linear_ns(0, 16));
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 4;
-  rotation.base = 1;
-  rotation.unit_bytes = 32;
-  rotation.first = 0;
-  rotation.last = 1ull << 30;
-  rotation.limit44 = true;
-  env.commit_ns(1, rotation);
+  env.commit_ns(1, rotation_ns(1, 4, 32, 0, 1ull << 30, true));
   env.commit_ns(2, linear_ns(5, 512));
   const uint32_t contexts = std::min<uint32_t>(env.build().lanes > 1 ? 128 : 48,
                                                env.build().num_ctx);
@@ -577,15 +569,7 @@ void zeroize_short_units(Env& env) {
   env.set_gap(0);
   env.set_ready(Ready::Random, 80);
   env.load_slots(0, 8);
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 4;
-  rotation.base = 0;
-  rotation.unit_bytes = 16;
-  rotation.first = 0;
-  rotation.last = 1ull << 30;
-  rotation.limit44 = true;
-  env.commit_ns(0, rotation);
+  env.commit_ns(0, rotation_ns(0, 4, 16, 0, 1ull << 30, true));
   env.commit_ns(1, linear_ns(4, 32));
   const uint32_t contexts = std::min<uint32_t>(env.build().lanes > 1 ? 64 : 48,
                                                env.build().num_ctx);

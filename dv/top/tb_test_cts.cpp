@@ -265,13 +265,9 @@ void cts_roundtrip(Env& env) {
   env.set_gap(15);
   env.set_ready(Ready::Bursty);
   env.load_slots(0, 8);
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 4;
-  rotation.base = 0;
-  rotation.unit_bytes = 520;
-  rotation.first = env.rand_range(0, UINT64_MAX >> 1);
-  rotation.last = rotation.first + (1ull << 32);
+  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
+  const sj::NsConfig rotation =
+      rotation_ns(0, 4, 520, rotation_first, rotation_first + (1ull << 32));
   env.commit_ns(0, rotation);
   sj::NsConfig linear = linear_ns(4, 4095, 1000, 1015);
   linear.shift = 2;

@@ -52,13 +52,9 @@ void roundtrip(Env& env) {
   env.set_gap(15);
   env.set_ready(Ready::Bursty);
   env.load_slots(0, 8);
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 4;
-  rotation.base = 0;
-  rotation.unit_bytes = 512;
-  rotation.first = env.rand_range(0, UINT64_MAX >> 1);
-  rotation.last = rotation.first + (1ull << 32);
+  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
+  const sj::NsConfig rotation =
+      rotation_ns(0, 4, 512, rotation_first, rotation_first + (1ull << 32));
   env.commit_ns(0, rotation);
   sj::NsConfig linear = linear_ns(4, 4096, 1000, 1015);
   linear.shift = 2;
@@ -264,18 +260,8 @@ void short_units(Env& env) {
   env.load_key(1, true, env.random_key(true));
   env.load_key(2, false, env.random_key(false));
   env.commit_ns(0, linear_ns(0, 16));
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 3;
-  rotation.base = 0;
-  rotation.unit_bytes = 32;
-  rotation.first = 0;
-  rotation.last = (1ull << 20) - 1;
-  env.commit_ns(1, rotation);
-  rotation.modulus = 2;
-  rotation.base = 1;
-  rotation.unit_bytes = 16;
-  env.commit_ns(2, rotation);
+  env.commit_ns(1, rotation_ns(0, 3, 32, 0, (1ull << 20) - 1));
+  env.commit_ns(2, rotation_ns(1, 2, 16, 0, (1ull << 20) - 1));
 
   auto from_list = [](std::vector<uint32_t> sizes) {
     auto index = std::make_shared<size_t>(0);

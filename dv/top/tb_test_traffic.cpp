@@ -155,14 +155,7 @@ void zeroize_reload_traffic(Env& env) {
   env.load_key(slot, key256, env.random_key(key256));
   env.load_key(3, true, env.random_key(true));
   env.commit_ns(2, linear_ns(slot, 512));
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 2;
-  rotation.base = 2;
-  rotation.unit_bytes = 1024;
-  rotation.first = 0;
-  rotation.last = 1ull << 30;
-  env.commit_ns(3, rotation);
+  env.commit_ns(3, rotation_ns(2, 2, 1024));
 
   for (int round = 0; round < 8; round++) {
     std::vector<IoSpec> ios;
@@ -270,14 +263,7 @@ void commands_beside_traffic(Env& env) {
   env.set_gap(0);
   env.set_ready(Ready::Random, 90);
   env.load_slots(0, 8);
-  sj::NsConfig rotation;
-  rotation.rotate = true;
-  rotation.modulus = 8;
-  rotation.base = 0;
-  rotation.unit_bytes = 512;
-  rotation.first = 0;
-  rotation.last = 1ull << 30;
-  env.commit_ns(0, rotation);
+  env.commit_ns(0, rotation_ns(0, 8, 512));
   env.commit_ns(1, linear_ns(1, 4096));
   // Let the setup commands age past the exposure margin, so every I/O is compared exactly
   env.run(200);
