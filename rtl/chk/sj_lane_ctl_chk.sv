@@ -1,4 +1,4 @@
-// Delay checks for sj_lane_ctl
+// Delay checks for sj_lane_ctl, whose ports are also the AES lane's valid and tag
 module sj_lane_ctl_chk #(
     parameter  int TagW   = 8,
     parameter  int Depth  = 28,

@@ -8,7 +8,6 @@ rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_dec_round.sv
 rtl/aes/sj_aes_lane.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_lane_chk.sv
 rtl/chk/sj_aes_round_chk.sv
 dv/common/sj_aes_lane_tb.sv
 --top-module sj_aes_lane_tb

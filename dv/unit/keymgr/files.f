@@ -15,6 +15,5 @@ rtl/chk/sj_keymgr_chk.sv
 rtl/chk/sj_keymgr_port_chk.sv
 rtl/chk/sj_aes_round_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_lane_chk.sv
 dv/unit/keymgr/sj_keymgr_tb.sv
 --top-module sj_keymgr_tb

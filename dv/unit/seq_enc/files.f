@@ -18,6 +18,5 @@ rtl/chk/sj_rec_wbuf_chk.sv
 rtl/chk/sj_ready_skid_chk.sv
 rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_lane_chk.sv
 dv/unit/seq_enc/tb_seq.sv
 --top-module tb_seq

@@ -21,7 +21,6 @@ rtl/chk/sj_ready_skid_chk.sv
 rtl/chk/sj_skid_order_chk.sv
 rtl/chk/sj_ready_skid_order_chk.sv
 rtl/chk/sj_lane_ctl_chk.sv
-rtl/chk/sj_aes_lane_chk.sv
 rtl/chk/sj_scope_chk.sv
 rtl/chk/sj_gf128_mul_chk.sv
 rtl/chk/sj_tweak_jump_chk.sv
