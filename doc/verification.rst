@@ -389,6 +389,9 @@ Assertions
 ----------
 
 ``rtl/chk/sj_top_chk.sv`` is bound into ``sj_top`` and sees only its ports.
+The egress rules are written once in ``sj_top_out_chk``, which it places twice
+(``u_enc_out_chk`` and ``u_dec_out_chk``), so a failure of ``out_stable`` on the
+decrypt port is reported as ``u_top_chk.u_dec_out_chk.out_stable``.
 
 .. list-table::
    :header-rows: 1
@@ -404,17 +407,17 @@ Assertions
      - ``pready`` low in the first cycle of every access phase
    * - ``apb_ready_second``
      - ``pready`` high in the second cycle of every access phase
-   * - ``*_out_stable``
+   * - ``out_stable``
      - egress beat and sideband held while stalled
-   * - ``*_out_bytes_range``
+   * - ``out_bytes_range``
      - egress byte count from 1 to 4127
-   * - ``*_out_side_constant``
+   * - ``out_side_constant``
      - context, byte count and ``io_end`` constant over a chunk
-   * - ``*_out_last_on_count``
+   * - ``out_last_on_count``
      - ``tlast`` exactly on the beat the byte count calls for
-   * - ``*_out_tail_zero``
+   * - ``out_tail_zero``
      - bytes past the end of the last beat are zero
-   * - ``*_out_error_zero``
+   * - ``out_error_zero``
      - every later beat of a chunk after a beat with the error flag carries
        the flag and is zero
    * - ``first_error_zero`` (``sj_top_fail_chk``)
