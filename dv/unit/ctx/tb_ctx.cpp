@@ -11,6 +11,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtb_ctx.h"
@@ -150,6 +151,30 @@ struct Phase {
   // at most four are outstanding
   bool generator_timing = false;
 };
+
+// Every ready held high and no faulty descriptors or chunks
+Phase saturated_phase(const char* name, int descriptors, std::vector<unsigned> ns_choice,
+                      unsigned max_blocks, int chunk_mode) {
+  Phase p;
+  p.name = name;
+  p.descriptors = descriptors;
+  p.p_desc = 1.0;
+  p.p_hdr = 1.0;
+  p.p_seg_ready = 1.0;
+  p.p_eg_ready = 1.0;
+  for (double& r : p.p_twk_ready) r = 1.0;
+  p.ns_choice = std::move(ns_choice);
+  p.max_blocks = max_blocks;
+  p.chunk_mode = chunk_mode;
+  p.p_refuse = 0;
+  p.p_fail = 0;
+  p.p_overrun = 0;
+  p.p_bad = 0;
+  p.p_idle = 0;
+  p.p_wrong_dir = 0;
+  p.p_high_ctx = 0;
+  return p;
+}
 
 // Tweak generator timing: cycles from the grant to the first-tweak queue head,
 // first tweaks outstanding at most, and the jump
@@ -441,74 +466,23 @@ class Bench {
     v.push_back(p);
 
     // Write-backs every cycle on both planners while descriptors arrive
-    p = Phase();
-    p.name = "busy-writes";
-    p.descriptors = 300;
-    p.p_desc = 1.0;
-    p.p_hdr = 1.0;
-    p.p_seg_ready = 1.0;
-    p.p_eg_ready = 1.0;
-    for (double& r : p.p_twk_ready) r = 1.0;
-    p.ns_choice = {0, 1};
-    p.max_blocks = 64;
-    p.chunk_mode = 4;
-    p.p_refuse = 0;
-    p.p_fail = 0;
-    p.p_overrun = 0;
-    p.p_bad = 0;
-    p.p_idle = 0;
-    p.p_wrong_dir = 0;
-    p.p_high_ctx = 0;
+    p = saturated_phase("busy-writes", 300, {0, 1}, 64, 4);
     p.max_desc_wait = 12;
     v.push_back(p);
 
     // Eight descriptors back to back that start near the end of 16 MiB units,
     // behind I/Os of 16-byte units that keep both planners asking for a unit
     // tweak every cycle
-    p = Phase();
-    p.name = "jump-burst";
-    p.descriptors = 40;
-    p.p_desc = 1.0;
-    p.p_hdr = 1.0;
-    p.p_seg_ready = 1.0;
-    p.p_eg_ready = 1.0;
-    for (double& r : p.p_twk_ready) r = 1.0;
-    p.ns_choice = {2};
-    p.max_blocks = 256;
-    p.chunk_mode = 1;
+    p = saturated_phase("jump-burst", 40, {2}, 256, 1);
+    p.p_extra = 0;
     p.jump_from = 8;
     p.jump_count = 8;
     p.generator_timing = true;
-    p.p_refuse = 0;
-    p.p_fail = 0;
-    p.p_overrun = 0;
-    p.p_bad = 0;
-    p.p_extra = 0;
-    p.p_idle = 0;
-    p.p_wrong_dir = 0;
-    p.p_high_ctx = 0;
     v.push_back(p);
     v.push_back(p);
 
-    p = Phase();
-    p.name = "rate";
-    p.descriptors = 24;
-    p.p_desc = 1.0;
-    p.p_hdr = 1.0;
-    p.p_seg_ready = 1.0;
-    p.p_eg_ready = 1.0;
-    for (double& r : p.p_twk_ready) r = 1.0;
-    p.ns_choice = {2};
-    p.max_blocks = 2048;
-    p.chunk_mode = 2;
-    p.p_refuse = 0;
-    p.p_fail = 0;
-    p.p_overrun = 0;
-    p.p_bad = 0;
+    p = saturated_phase("rate", 24, {2}, 2048, 2);
     p.p_extra = 0;
-    p.p_idle = 0;
-    p.p_wrong_dir = 0;
-    p.p_high_ctx = 0;
     p.measure = true;
     p.hold_chunks = true;
     v.push_back(p);
