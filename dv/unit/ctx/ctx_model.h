@@ -5,6 +5,8 @@
 #include <deque>
 #include <vector>
 
+#include "sj_plan_seg.h"
+
 namespace ctxtb {
 
 using u64 = uint64_t;
@@ -54,22 +56,8 @@ struct ChunkHdr {
   bool bad = false;
 };
 
-struct Seg {
-  unsigned ctx = 0;
-  bool chunk_first = false;
-  bool chunk_last = false;
-  unsigned open_bytes = 0;
-  unsigned seg_bytes = 0;
-  bool flush = false;
-  bool hold = false;
-  bool tail = false;
-  bool out_last = false;
-  bool last_piece = false;
-  bool unit_begin = false;
-  bool tq_pop = false;
-  u64 unit = 0;
-  bool fail = false;
-  bool idle = false;
+// Expected segment with the model's own bookkeeping beside the port fields
+struct Seg : sj_plan::PlanSeg {
   // Ordering against the other outputs of the same direction
   long eg_index = -1;
   long twk_index = -1;
@@ -81,13 +69,6 @@ struct Seg {
   // whether the chunk goes on past that unit's end
   bool jump_unit = false;
   bool jump_unit_end = false;
-  bool operator==(const Seg& o) const {
-    return ctx == o.ctx && chunk_first == o.chunk_first && chunk_last == o.chunk_last &&
-           open_bytes == o.open_bytes && seg_bytes == o.seg_bytes && flush == o.flush &&
-           unit_begin == o.unit_begin && tq_pop == o.tq_pop && unit == o.unit && fail == o.fail &&
-           idle == o.idle && hold == o.hold && tail == o.tail && out_last == o.out_last &&
-           last_piece == o.last_piece;
-  }
 };
 
 struct EgHdr {

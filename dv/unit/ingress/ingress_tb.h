@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vsj_ingress.h"
+#include "sj_plan_seg.h"
 
 namespace ingress_tb {
 
@@ -96,22 +97,7 @@ struct HostBeat {
   bool chunk_end = false;
 };
 
-struct Segment {
-  int ctx = 0;
-  bool chunk_first = false;
-  bool chunk_last = false;
-  int open = 0;
-  int seg_bytes = 0;
-  bool flush = false;
-  bool hold = false;
-  bool tail = false;
-  bool out_last = false;
-  bool last_piece = false;
-  bool unit_begin = false;
-  bool tq_pop = false;
-  uint64_t unit = 0;
-  bool fail = false;
-  bool idle = false;
+struct Segment : sj_plan::PlanSeg {
   uint64_t ready_cycle = 0;
 };
 
@@ -473,8 +459,8 @@ inline void Harness::plan_chunk(const Chunk& chunk) {
     seg.ctx = ctx;
     seg.chunk_first = first;
     seg.chunk_last = last;
-    seg.open = first ? open : 0;
-    seg.seg_bytes = len - seg.open;
+    seg.open_bytes = first ? open : 0;
+    seg.seg_bytes = len - seg.open_bytes;
     seg.flush = flush;
     seg.hold = holds[s];
     seg.tail = tails[s];
@@ -680,7 +666,7 @@ inline bool Harness::step() {
     set_bits(seg_words, seg_f::kOutLast, 1, seg.out_last);
     set_bits(seg_words, seg_f::kLastPiece, 1, seg.last_piece);
     set_bits(seg_words, seg_f::kSegBytes, 13, seg.seg_bytes);
-    set_bits(seg_words, seg_f::kOpen, 4, seg.open);
+    set_bits(seg_words, seg_f::kOpen, 4, seg.open_bytes);
     set_bits(seg_words, seg_f::kChunkLast, 1, seg.chunk_last);
     set_bits(seg_words, seg_f::kChunkFirst, 1, seg.chunk_first);
     set_bits(seg_words, seg_f::kCtx, 8, seg.ctx);
