@@ -103,6 +103,25 @@ sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, u
   return cfg;
 }
 
+RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
+                                uint32_t linear_unit_bytes) {
+  env.start();
+  env.set_gap(15);
+  env.set_ready(Ready::Bursty);
+  env.load_slots(0, 8);
+
+  RoundtripScopes scopes;
+  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
+  scopes.rotation =
+      rotation_ns(0, 4, rotation_unit_bytes, rotation_first, rotation_first + (1ull << 32));
+  env.commit_ns(0, scopes.rotation);
+  scopes.linear = linear_ns(4, linear_unit_bytes, 1000, 1015);
+  scopes.linear.shift = 2;
+  scopes.linear.limit44 = false;
+  env.commit_ns(1, scopes.linear);
+  return scopes;
+}
+
 Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
     : test_(test),
       context_(context),

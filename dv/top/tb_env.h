@@ -441,6 +441,14 @@ sj::NsConfig linear_ns(uint32_t base, uint32_t unit_bytes, uint64_t first = 0,
                        uint64_t last = (1ull << 20) - 1);
 sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, uint64_t first = 0,
                          uint64_t last = 1ull << 30, bool limit44 = false);
+
+// Bursty readies, eight slots, a rotation from a random unit (ns 0) and 16 linear units (ns 1)
+struct RoundtripScopes {
+  sj::NsConfig rotation;
+  sj::NsConfig linear;
+};
+RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
+                                uint32_t linear_unit_bytes);
 std::string hex(const uint8_t* data, size_t n);
 
 }  // namespace tb

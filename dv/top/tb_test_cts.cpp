@@ -262,22 +262,11 @@ void cts_interleave(Env& env) {
 
 // Encrypt at random offsets, decrypt the engine's own ciphertext and compare with the plaintext
 void cts_roundtrip(Env& env) {
-  env.start();
-  env.set_gap(15);
-  env.set_ready(Ready::Bursty);
-  env.load_slots(0, 8);
-  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
-  const sj::NsConfig rotation =
-      rotation_ns(0, 4, 520, rotation_first, rotation_first + (1ull << 32));
-  env.commit_ns(0, rotation);
-  sj::NsConfig linear = linear_ns(4, 4095, 1000, 1015);
-  linear.shift = 2;
-  linear.limit44 = false;
-  env.commit_ns(1, linear);
-  sj::NsConfig small = linear_ns(3, 23);
+  const RoundtripScopes scopes = start_roundtrip(env, 520, 4095);
+  const sj::NsConfig small = linear_ns(3, 23);
   env.commit_ns(2, small);
 
-  const sj::NsConfig* configs[] = {&rotation, &linear, &small};
+  const sj::NsConfig* configs[] = {&scopes.rotation, &scopes.linear, &small};
   std::vector<IoSpec> writes;
   for (uint32_t i = 0; i < 30; i++) {
     const uint32_t ns = i % 3;

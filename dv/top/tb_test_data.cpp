@@ -48,18 +48,9 @@ void basic_dec(Env& env) { basic(env, kDec); }
 
 // Encrypt random I/Os, then decrypt the captured ciphertext and compare with the plaintext
 void roundtrip(Env& env) {
-  env.start();
-  env.set_gap(15);
-  env.set_ready(Ready::Bursty);
-  env.load_slots(0, 8);
-  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
-  const sj::NsConfig rotation =
-      rotation_ns(0, 4, 512, rotation_first, rotation_first + (1ull << 32));
-  env.commit_ns(0, rotation);
-  sj::NsConfig linear = linear_ns(4, 4096, 1000, 1015);
-  linear.shift = 2;
-  linear.limit44 = false;
-  env.commit_ns(1, linear);
+  const RoundtripScopes scopes = start_roundtrip(env, 512, 4096);
+  const sj::NsConfig& rotation = scopes.rotation;
+  const sj::NsConfig& linear = scopes.linear;
 
   const uint32_t ios = 24;
   std::vector<IoSpec> writes;
