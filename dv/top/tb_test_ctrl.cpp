@@ -33,13 +33,7 @@ void scopes(Env& env) {
   linear.shift = 3;
   linear.limit44 = false;
   env.commit_ns(0, linear);
-  sj::NsConfig top;
-  top.rotate = true;
-  top.modulus = 3;
-  top.base = 8;
-  top.unit_bytes = 512;
-  top.first = UINT64_MAX - 15;
-  top.last = UINT64_MAX;
+  const sj::NsConfig top = rotation_ns(8, 3, 512, UINT64_MAX - 15, UINT64_MAX);
   env.commit_ns(1, top);
   env.commit_ns(2, linear_ns(0, 512, 100, 103));
   sj::NsConfig wrap = top;
@@ -155,13 +149,8 @@ void scopes(Env& env) {
 
   // Rotation over every modulus
   for (uint32_t m = 1; m <= 16; m++) {
-    sj::NsConfig r;
-    r.rotate = true;
-    r.modulus = m;
-    r.base = 0;
-    r.unit_bytes = 512;
-    r.first = env.rand_range(0, UINT64_MAX - 5000);
-    r.last = r.first + 4000;
+    const uint64_t first = env.rand_range(0, UINT64_MAX - 5000);
+    const sj::NsConfig r = rotation_ns(0, m, 512, first, first + 4000);
     env.commit_ns(5, r);
     env.post_io(env.make_io(21, m % 2, 5, env.rand_range(r.first, r.last - 20), 20 * 512, sizer));
     env.drain();
@@ -179,13 +168,7 @@ void recommit_in_flight(Env& env) {
   env.set_ready(Ready::Random, 85);
   env.load_slots(0, 6);
   const sj::NsConfig old_cfg = linear_ns(0, 512);
-  sj::NsConfig new_cfg;
-  new_cfg.rotate = true;
-  new_cfg.modulus = 2;
-  new_cfg.base = 4;
-  new_cfg.unit_bytes = 512;
-  new_cfg.first = 0;
-  new_cfg.last = (1ull << 20) - 1;
+  const sj::NsConfig new_cfg = rotation_ns(4, 2, 512, 0, (1ull << 20) - 1);
   env.commit_ns(0, old_cfg);
 
   for (int dir = 0; dir < 2; dir++) {
@@ -602,14 +585,7 @@ void random_traffic(Env& env, uint32_t ios) {
 
 void setup_traffic(Env& env) {
   env.load_slots(0, 8);
-  sj::NsConfig ns0;
-  ns0.rotate = true;
-  ns0.modulus = 8;
-  ns0.base = 0;
-  ns0.unit_bytes = 512;
-  ns0.first = 0;
-  ns0.last = 1ull << 30;
-  env.commit_ns(0, ns0);
+  env.commit_ns(0, rotation_ns(0, 8, 512));
   env.commit_ns(1, linear_ns(1, 4096));
 }
 

@@ -435,14 +435,7 @@ void cts_throughput(Env& env) {
   env.set_ready(Ready::Always);
   env.set_capture(true);
   env.load_slots(0, 8);
-  sj::NsConfig cfg;
-  cfg.rotate = true;
-  cfg.modulus = 8;
-  cfg.base = 0;
-  cfg.unit_bytes = unit_bytes;
-  cfg.first = 0;
-  cfg.last = 1ull << 26;
-  env.commit_ns(0, cfg);
+  env.commit_ns(0, rotation_ns(0, 8, unit_bytes, 0, 1ull << 26));
 
   const uint64_t bytes_per_dir = 24000ull * kBeatBytes;
   const uint32_t io_bytes = 8 * unit_bytes;
@@ -570,10 +563,10 @@ constexpr uint32_t kSpareSlots = 4;
 constexpr uint64_t kZeroizeLimit = 96;
 
 sj::NsConfig contention_ns(uint32_t ns, uint32_t unit_bytes) {
-  sj::NsConfig cfg;
-  cfg.unit_bytes = unit_bytes;
-  cfg.limit44 = true;
   if (ns == 3) {
+    sj::NsConfig cfg;
+    cfg.unit_bytes = unit_bytes;
+    cfg.limit44 = true;
     cfg.base = 9;
     cfg.first = kLinearFirst;
     cfg.last = kLinearFirst + 3;
@@ -581,12 +574,7 @@ sj::NsConfig contention_ns(uint32_t ns, uint32_t unit_bytes) {
   }
   const uint32_t bases[] = {0, 4, 7};
   const uint32_t moduli[] = {4, 3, 2};
-  cfg.rotate = true;
-  cfg.base = bases[ns];
-  cfg.modulus = moduli[ns];
-  cfg.first = 0;
-  cfg.last = 1ull << 30;
-  return cfg;
+  return rotation_ns(bases[ns], moduli[ns], unit_bytes, 0, 1ull << 30, true);
 }
 
 // Whole tailed units from any full block of the first unit, cut at every held block so that

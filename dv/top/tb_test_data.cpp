@@ -280,13 +280,7 @@ void interleave(Env& env) {
   env.set_gap(10);
   env.set_ready(Ready::Bursty);
   env.load_slots(0, std::min<uint32_t>(env.build().num_slots, 32));
-  sj::NsConfig ns0;
-  ns0.rotate = true;
-  ns0.modulus = 8;
-  ns0.base = 0;
-  ns0.unit_bytes = 512;
-  ns0.first = 0;
-  ns0.last = 1ull << 30;
+  const sj::NsConfig ns0 = rotation_ns(0, 8, 512);
   env.commit_ns(0, ns0);
   sj::NsConfig ns1 = linear_ns(8, 4096, 0, 16 * 24 - 1);
   ns1.shift = 4;
@@ -380,14 +374,7 @@ void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts
   env.set_gap(0);
   env.set_ready(Ready::Always);
   env.load_slots(0, 8);
-  sj::NsConfig cfg;
-  cfg.rotate = true;
-  cfg.modulus = 8;
-  cfg.base = 0;
-  cfg.unit_bytes = unit_bytes;
-  cfg.first = 0;
-  cfg.last = 1ull << 26;
-  env.commit_ns(0, cfg);
+  env.commit_ns(0, rotation_ns(0, 8, unit_bytes, 0, 1ull << 26));
 
   const uint64_t beats_per_dir = 24000;
   const uint32_t io_bytes = 8 * unit_bytes > 16384 ? 16384 : 8 * unit_bytes;

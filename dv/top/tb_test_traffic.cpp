@@ -217,13 +217,7 @@ void ns_toggle_traffic(Env& env) {
   env.load_slots(0, 8);
   sj::NsConfig cfg[2];
   cfg[0] = linear_ns(0, 512);
-  cfg[1].rotate = true;
-  cfg[1].modulus = 4;
-  cfg[1].base = 4;
-  cfg[1].unit_bytes = 4096;
-  cfg[1].first = 0;
-  cfg[1].last = 1ull << 30;
-  cfg[1].limit44 = true;
+  cfg[1] = rotation_ns(4, 4, 4096, 0, 1ull << 30, true);
   env.commit_ns(0, cfg[0]);
   env.commit_ns(1, cfg[1]);
 
