@@ -371,6 +371,25 @@ class Model {
     first.eg_index = exp.eg_made[dir]++;
   }
 
+  // Egress header, then the segments with a tweak request for each tq_pop
+  void push_chunk(unsigned dir, unsigned ctx, const Io& io, unsigned eg_bytes, bool ends,
+                  std::vector<Seg>& segs) {
+    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
+    for (Seg& s : segs) {
+      if (s.tq_pop) {
+        TwkReq t;
+        t.dir = dir;
+        t.ctx = ctx;
+        t.ns = io.ns;
+        t.epoch = io.epoch;
+        t.unit = s.unit;
+        exp.twk[dir].push_back(t);
+        s.twk_index = exp.twk_made[dir]++;
+      }
+      exp.seg[dir].push_back(s);
+    }
+  }
+
   void idle_chunk(unsigned dir, const ChunkHdr& h, unsigned code) {
     Seg s = base_seg(h.ctx, 0, h.bytes);
     s.flush = true;
@@ -444,20 +463,7 @@ class Model {
     for (Seg& s : segs) s.last_piece = s.chunk_last;
     segs.back().out_last = eg_bytes != 0;
 
-    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
-    for (Seg& s : segs) {
-      if (s.tq_pop) {
-        TwkReq t;
-        t.dir = dir;
-        t.ctx = ctx;
-        t.ns = io.ns;
-        t.epoch = io.epoch;
-        t.unit = s.unit;
-        exp.twk[dir].push_back(t);
-        s.twk_index = exp.twk_made[dir]++;
-      }
-      exp.seg[dir].push_back(s);
-    }
+    push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     if (wrap_here) {
       exp.err[dir].push_back({ctx, kErrUnitWrap});
       io.failed = true;
@@ -530,20 +536,7 @@ class Model {
       }
     }
 
-    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
-    for (Seg& s : segs) {
-      if (s.tq_pop) {
-        TwkReq t;
-        t.dir = dir;
-        t.ctx = ctx;
-        t.ns = io.ns;
-        t.epoch = io.epoch;
-        t.unit = s.unit;
-        exp.twk[dir].push_back(t);
-        s.twk_index = exp.twk_made[dir]++;
-      }
-      exp.seg[dir].push_back(s);
-    }
+    push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     io.pos = unsigned(q);
   }
 };
