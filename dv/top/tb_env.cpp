@@ -1071,16 +1071,7 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
     ns_known_[ns] = true;
     ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, true, cfg});
   }
-  poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
-  command_done(index);
-  if (changed) ns_history_[ns].back().done = commands_[index].done;
-  model_.ns_command_finished();
-  uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
-  rd(sj::reg::kNsState);
-
-  check(result == expect,
-        format("commit of namespace %u: result %u, expected %u", ns, result, expect));
-  return result;
+  return finish_ns_command(ns, index, changed, expect, "commit");
 }
 
 uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
@@ -1092,14 +1083,19 @@ uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
   if (changed) {
     ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, false, ns_cfg_[ns]});
   }
-  poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace disable");
+  return finish_ns_command(ns, index, changed, expect, "disable");
+}
+
+uint32_t Env::finish_ns_command(uint32_t ns, uint64_t index, bool changed, uint32_t expect,
+                                const char* what) {
+  poll(sj::reg::kNsCmd, 1, 0, 2000, std::string("the namespace ") + what);
   command_done(index);
   if (changed) ns_history_[ns].back().done = commands_[index].done;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
   check(result == expect,
-        format("disable of namespace %u: result %u, expected %u", ns, result, expect));
+        format("%s of namespace %u: result %u, expected %u", what, ns, result, expect));
   return result;
 }
 

@@ -364,6 +364,8 @@ class Env {
   void check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes);
   uint64_t record_command(Command::Kind kind, uint32_t target);
   void command_done(uint64_t index);
+  uint32_t finish_ns_command(uint32_t ns, uint64_t index, bool changed, uint32_t expect,
+                             const char* what);
 
   std::string test_;
   VerilatedContext* context_;
