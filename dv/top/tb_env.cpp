@@ -103,6 +103,25 @@ sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, u
   return cfg;
 }
 
+RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
+                                uint32_t linear_unit_bytes) {
+  env.start();
+  env.set_gap(15);
+  env.set_ready(Ready::Bursty);
+  env.load_slots(0, 8);
+
+  RoundtripScopes scopes;
+  const uint64_t rotation_first = env.rand_range(0, UINT64_MAX >> 1);
+  scopes.rotation =
+      rotation_ns(0, 4, rotation_unit_bytes, rotation_first, rotation_first + (1ull << 32));
+  env.commit_ns(0, scopes.rotation);
+  scopes.linear = linear_ns(4, linear_unit_bytes, 1000, 1015);
+  scopes.linear.shift = 2;
+  scopes.linear.limit44 = false;
+  env.commit_ns(1, scopes.linear);
+  return scopes;
+}
+
 Env::Env(VerilatedContext* context, const std::string& test, uint64_t seed)
     : test_(test),
       context_(context),
@@ -1052,16 +1071,7 @@ uint32_t Env::commit_ns(uint32_t ns, const sj::NsConfig& cfg, uint32_t expect) {
     ns_known_[ns] = true;
     ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, true, cfg});
   }
-  poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace commit");
-  command_done(index);
-  if (changed) ns_history_[ns].back().done = commands_[index].done;
-  model_.ns_command_finished();
-  uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
-  rd(sj::reg::kNsState);
-
-  check(result == expect,
-        format("commit of namespace %u: result %u, expected %u", ns, result, expect));
-  return result;
+  return finish_ns_command(ns, index, changed, expect, "commit");
 }
 
 uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
@@ -1073,14 +1083,19 @@ uint32_t Env::disable_ns(uint32_t ns, uint32_t expect) {
   if (changed) {
     ns_history_[ns].push_back(NsChange{commands_[index].write, UINT64_MAX, false, ns_cfg_[ns]});
   }
-  poll(sj::reg::kNsCmd, 1, 0, 2000, "the namespace disable");
+  return finish_ns_command(ns, index, changed, expect, "disable");
+}
+
+uint32_t Env::finish_ns_command(uint32_t ns, uint64_t index, bool changed, uint32_t expect,
+                                const char* what) {
+  poll(sj::reg::kNsCmd, 1, 0, 2000, std::string("the namespace ") + what);
   command_done(index);
   if (changed) ns_history_[ns].back().done = commands_[index].done;
   model_.ns_command_finished();
   uint32_t result = (rd(sj::reg::kNsCmd) >> 4) & 7;
   rd(sj::reg::kNsState);
   check(result == expect,
-        format("disable of namespace %u: result %u, expected %u", ns, result, expect));
+        format("%s of namespace %u: result %u, expected %u", what, ns, result, expect));
   return result;
 }
 

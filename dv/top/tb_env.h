@@ -364,6 +364,8 @@ class Env {
   void check_exposed(uint32_t ctx, IoTrack& io, bool& failed, std::set<uint32_t>& codes);
   uint64_t record_command(Command::Kind kind, uint32_t target);
   void command_done(uint64_t index);
+  uint32_t finish_ns_command(uint32_t ns, uint64_t index, bool changed, uint32_t expect,
+                             const char* what);
 
   std::string test_;
   VerilatedContext* context_;
@@ -441,6 +443,14 @@ sj::NsConfig linear_ns(uint32_t base, uint32_t unit_bytes, uint64_t first = 0,
                        uint64_t last = (1ull << 20) - 1);
 sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, uint64_t first = 0,
                          uint64_t last = 1ull << 30, bool limit44 = false);
+
+// Bursty readies, eight slots, a rotation from a random unit (ns 0) and 16 linear units (ns 1)
+struct RoundtripScopes {
+  sj::NsConfig rotation;
+  sj::NsConfig linear;
+};
+RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
+                                uint32_t linear_unit_bytes);
 std::string hex(const uint8_t* data, size_t n);
 
 }  // namespace tb

@@ -5,6 +5,8 @@
 #include <deque>
 #include <vector>
 
+#include "sj_plan_seg.h"
+
 namespace ctxtb {
 
 using u64 = uint64_t;
@@ -54,22 +56,8 @@ struct ChunkHdr {
   bool bad = false;
 };
 
-struct Seg {
-  unsigned ctx = 0;
-  bool chunk_first = false;
-  bool chunk_last = false;
-  unsigned open_bytes = 0;
-  unsigned seg_bytes = 0;
-  bool flush = false;
-  bool hold = false;
-  bool tail = false;
-  bool out_last = false;
-  bool last_piece = false;
-  bool unit_begin = false;
-  bool tq_pop = false;
-  u64 unit = 0;
-  bool fail = false;
-  bool idle = false;
+// Expected segment with the model's own bookkeeping beside the port fields
+struct Seg : sj_plan::PlanSeg {
   // Ordering against the other outputs of the same direction
   long eg_index = -1;
   long twk_index = -1;
@@ -81,13 +69,6 @@ struct Seg {
   // whether the chunk goes on past that unit's end
   bool jump_unit = false;
   bool jump_unit_end = false;
-  bool operator==(const Seg& o) const {
-    return ctx == o.ctx && chunk_first == o.chunk_first && chunk_last == o.chunk_last &&
-           open_bytes == o.open_bytes && seg_bytes == o.seg_bytes && flush == o.flush &&
-           unit_begin == o.unit_begin && tq_pop == o.tq_pop && unit == o.unit && fail == o.fail &&
-           idle == o.idle && hold == o.hold && tail == o.tail && out_last == o.out_last &&
-           last_piece == o.last_piece;
-  }
 };
 
 struct EgHdr {
@@ -390,6 +371,25 @@ class Model {
     first.eg_index = exp.eg_made[dir]++;
   }
 
+  // Egress header, then the segments with a tweak request for each tq_pop
+  void push_chunk(unsigned dir, unsigned ctx, const Io& io, unsigned eg_bytes, bool ends,
+                  std::vector<Seg>& segs) {
+    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
+    for (Seg& s : segs) {
+      if (s.tq_pop) {
+        TwkReq t;
+        t.dir = dir;
+        t.ctx = ctx;
+        t.ns = io.ns;
+        t.epoch = io.epoch;
+        t.unit = s.unit;
+        exp.twk[dir].push_back(t);
+        s.twk_index = exp.twk_made[dir]++;
+      }
+      exp.seg[dir].push_back(s);
+    }
+  }
+
   void idle_chunk(unsigned dir, const ChunkHdr& h, unsigned code) {
     Seg s = base_seg(h.ctx, 0, h.bytes);
     s.flush = true;
@@ -463,20 +463,7 @@ class Model {
     for (Seg& s : segs) s.last_piece = s.chunk_last;
     segs.back().out_last = eg_bytes != 0;
 
-    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
-    for (Seg& s : segs) {
-      if (s.tq_pop) {
-        TwkReq t;
-        t.dir = dir;
-        t.ctx = ctx;
-        t.ns = io.ns;
-        t.epoch = io.epoch;
-        t.unit = s.unit;
-        exp.twk[dir].push_back(t);
-        s.twk_index = exp.twk_made[dir]++;
-      }
-      exp.seg[dir].push_back(s);
-    }
+    push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     if (wrap_here) {
       exp.err[dir].push_back({ctx, kErrUnitWrap});
       io.failed = true;
@@ -549,20 +536,7 @@ class Model {
       }
     }
 
-    push_eg(dir, {ctx, eg_bytes, ends}, segs.front());
-    for (Seg& s : segs) {
-      if (s.tq_pop) {
-        TwkReq t;
-        t.dir = dir;
-        t.ctx = ctx;
-        t.ns = io.ns;
-        t.epoch = io.epoch;
-        t.unit = s.unit;
-        exp.twk[dir].push_back(t);
-        s.twk_index = exp.twk_made[dir]++;
-      }
-      exp.seg[dir].push_back(s);
-    }
+    push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     io.pos = unsigned(q);
   }
 };
