@@ -696,8 +696,13 @@ RAMs keep the last word read at their outputs, so in the cycle after the
 write each port that has no read of its own reads the zeroed row, and the
 zeroize is done 38 cycles after its start. The unwrap engine clears every
 register that held key material or KEK round keys when a load ends, whatever
-its result, and a zeroize of the slot being loaded aborts the load with the
-same clear.
+its result. A zeroize of the slot being loaded aborts the load at once, and
+the engine is cleared in the next cycle. The row write and the engine clear
+are driven from flops only, because the zeroize command arrives late in the
+cycle from the register file. A zeroize that arrives in the very cycle of the
+row write therefore lets the write happen, but the load still reports
+aborted, the slot stays invalid and closing, and the zero write overwrites
+the row.
 
 Registers
 ~~~~~~~~~

@@ -28,6 +28,7 @@ module sj_keymgr_chk
     input slot_state_t  [NumSlots-1:0] slot_state_q,
     input logic                        zero_take,
     input logic                        load_commit,
+    input logic                        load_write,
     input logic                        zero_write,
     input logic                        row_write,
     input logic         [SlotIdxW-1:0] row_addr,
@@ -186,7 +187,10 @@ module sj_keymgr_chk
 
   // Slot rows and state
   one_row_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_commit && zero_write));
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_write && zero_write));
+
+  commit_writes_row :
+  assert property (@(posedge clk) disable iff (!rst_n) load_commit |-> load_write);
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     valid_rises_with_row :
@@ -201,7 +205,7 @@ module sj_keymgr_chk
 
     no_commit_while_closing :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_state_q[s].closing |-> !(load_commit && 32'(row_addr) == s));
+      slot_state_q[s].closing |-> !(load_write && 32'(row_addr) == s));
   end
 
 endmodule
@@ -209,7 +213,7 @@ endmodule
 bind sj_keymgr sj_keymgr_chk #(
     .NumSlots(NumSlots)
 ) u_keymgr_chk (
-    .engine_idle(ld_state_q != LdRun),
+    .engine_idle(ld_state_q != LdRun && !abort_clear_q),
     .engine_empty(
         {u_unwrap.a_q,
          u_unwrap.r_q,

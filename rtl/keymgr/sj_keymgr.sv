@@ -182,12 +182,32 @@ module sj_keymgr
   logic load_abort;
   logic load_commit;
 
-  assign engine_start = load_take && (start_refusal == LoadNone);
+  logic load_write;
+  logic load_end;
+  logic abort_clear_q;
+
+  // The start condition is the refusal chain flattened, because it enables
+  // every data register of the engine and arrives late from the register file.
+  assign engine_start = load_take && init_done_q && rot_kek_valid && start_in_range &&
+      !start_valid && !start_closing && start_size_ok;
+
+  // The row write and the engine clear come from flops alone. A zeroize of
+  // the slot that arrives in the write cycle still aborts the load, so the
+  // slot stays invalid and closing, and the zeroize overwrites the row.
   assign load_abort = (ld_state_q == LdRun) && zero_take && (reg_km_zero_slot == ld_slot_q);
-  assign load_commit = (ld_state_q == LdRun) && !load_abort && engine_ready &&
-      (engine_result == LoadOk) && !zero_write;
-  assign engine_clear = (ld_state_q == LdRun) &&
-      (load_abort || load_commit || (engine_ready && engine_result != LoadOk));
+  assign load_write = (ld_state_q == LdRun) && engine_ready && (engine_result == LoadOk) &&
+      !zero_write;
+  assign load_commit = load_write && !load_abort;
+  assign load_end = load_write || ((ld_state_q == LdRun) && engine_ready && engine_result != LoadOk);
+  assign engine_clear = load_end || abort_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_clear_q <= 1'b0;
+    end else begin
+      abort_clear_q <= load_abort;
+    end
+  end
 
   sj_keymgr_unwrap u_unwrap (
       .clk          (clk),
@@ -225,7 +245,7 @@ module sj_keymgr
           if (load_abort) begin
             ld_result_q <= LoadAborted;
             ld_state_q  <= LdFinish;
-          end else if (engine_clear) begin
+          end else if (load_end) begin
             ld_result_q <= engine_result;
             ld_state_q  <= LdFinish;
           end
@@ -241,14 +261,14 @@ module sj_keymgr
 
   // Slot rows
   // One write port serves the three RAMs. The zeroize write never collides
-  // with the post-reset clear, and a commit that meets it waits a cycle.
+  // with the post-reset clear, and a load write that meets it waits a cycle.
   logic row_write;
   logic [SlotIdxW-1:0] row_addr;
   logic [KeyW-1:0] row_k;
   logic [KeyW-1:0] row_t;
   logic [KeyW-1:0] row_rev;
 
-  assign row_write = !init_done_q || zero_write || load_commit;
+  assign row_write = !init_done_q || zero_write || load_write;
 
   always_comb begin
     if (!init_done_q) begin
@@ -260,9 +280,9 @@ module sj_keymgr
     end
   end
 
-  assign row_k   = load_commit ? engine_k : '0;
-  assign row_t   = load_commit ? engine_t : '0;
-  assign row_rev = load_commit ? engine_rev : '0;
+  assign row_k   = load_write ? engine_k : '0;
+  assign row_t   = load_write ? engine_t : '0;
+  assign row_rev = load_write ? engine_rev : '0;
 
   // Slot state
   logic [SlotIdxW-1:0] update_slot;
