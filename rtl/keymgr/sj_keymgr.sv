@@ -195,8 +195,8 @@ module sj_keymgr
   // the slot that arrives in the write cycle still aborts the load, so the
   // slot stays invalid and closing, and the zeroize overwrites the row.
   assign load_abort = (ld_state_q == LdRun) && zero_take && (reg_km_zero_slot == ld_slot_q);
-  assign load_write = (ld_state_q == LdRun) && engine_ready && (engine_result == LoadOk) &&
-      !zero_write;
+  assign load_write = (ld_state_q == LdRun) && engine_ready &&
+      (engine_result == LoadOk) && !zero_write;
   assign load_commit = load_write && !load_abort;
   assign load_end = load_write || ((ld_state_q == LdRun) && engine_ready && engine_result != LoadOk);
   assign engine_clear = load_end || abort_clear_q;
