@@ -94,3 +94,7 @@ export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 # port buffers of sj_ctx can land under the macro halos, where 500 sites
 # is too short a reach to find a free site.
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
+
+# CTS drops dummy loads on macro clock pins in the halo-only channels at the die edge, out of the legalizer's reach
+SJ_CTS_ARGS_sj_keymgr_small = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+export CTS_ARGS ?= $(SJ_CTS_ARGS_$(SJ_UNIT)_$(SJ_BUILD))
