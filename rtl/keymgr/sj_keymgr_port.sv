@@ -27,7 +27,8 @@ module sj_keymgr_port
   slot_state_t selected;
   slot_state_t read_state_q;
   logic read_open;
-  logic read_open_q;
+  logic read_low_q;
+  logic read_high_q;
   logic ram_rd_en;
   logic [SlotIdxW-1:0] ram_rd_addr;
   logic [KeyW-1:0] ram_data;
@@ -57,11 +58,17 @@ module sj_keymgr_port
     end
   end
 
+  // Key gates
+  // Each half of the key has its own gate flop, which halves the fanout on
+  // the flop-to-output path. The upper half also needs an XTS-AES-256 slot,
+  // which changes nothing because a 128-bit slot's upper half is zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_open_q <= 1'b0;
+      read_low_q  <= 1'b0;
+      read_high_q <= 1'b0;
     end else begin
-      read_open_q <= read_open;
+      read_low_q  <= read_open;
+      read_high_q <= read_open && selected.key256;
     end
   end
 
@@ -82,7 +89,8 @@ module sj_keymgr_port
       .rd_data(ram_data)
   );
 
-  assign rsp.key = read_open_q ? ram_data : '0;
+  assign rsp.key[KeyW-1:KeyW/2] = read_high_q ? ram_data[KeyW-1:KeyW/2] : '0;
+  assign rsp.key[KeyW/2-1:0] = read_low_q ? ram_data[KeyW/2-1:0] : '0;
   assign rsp.valid = read_state_q.valid;
   assign rsp.closing = read_state_q.closing;
   assign rsp.key256 = read_state_q.key256;
