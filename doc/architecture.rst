@@ -685,7 +685,10 @@ state, so a load, a zeroize or a slot starting to close shows in
 reaches the view a cycle late, and no APB read is decoded that early. The key
 bits of a response are zero except in the cycle that answers a read of a slot
 that was valid and not closing when it was read, so an idle port shows zeros
-whatever word its RAM still holds at the output. A load checks the command,
+whatever word its RAM still holds at the output. Each half of the key has
+its own gate flop, and the upper half also requires an XTS-AES-256 slot
+(the upper half of a 128-bit slot's row is zero), so that no flop drives
+more than 128 gates on the way to the output port. A load checks the command,
 then unwraps in an iterative AES-256 inverse cipher at two cycles a round,
 whose round keys run backward from the last two KEK round keys found by one
 forward expansion per load. The same key step then expands K into the

@@ -181,7 +181,6 @@ module sj_keymgr
   logic [KeyW-1:0] engine_rev;
   logic load_abort;
   logic load_commit;
-
   logic load_write;
   logic load_end;
   logic abort_clear_q;
@@ -191,9 +190,11 @@ module sj_keymgr
   assign engine_start = load_take && init_done_q && rot_kek_valid && start_in_range &&
       !start_valid && !start_closing && start_size_ok;
 
-  // The row write and the engine clear come from flops alone. A zeroize of
-  // the slot that arrives in the write cycle still aborts the load, so the
-  // slot stays invalid and closing, and the zeroize overwrites the row.
+  // The row write and the engine clear come from flops alone, because the
+  // zeroize command arrives late in the cycle. An abort clears the engine a
+  // cycle later. A zeroize of the slot that arrives in the write cycle still
+  // aborts the load, so the slot stays invalid and closing, and the zeroize
+  // overwrites the row.
   assign load_abort = (ld_state_q == LdRun) && zero_take && (reg_km_zero_slot == ld_slot_q);
   assign load_write = (ld_state_q == LdRun) && engine_ready &&
       (engine_result == LoadOk) && !zero_write;
