@@ -98,3 +98,7 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # CTS drops dummy loads on macro clock pins in the halo-only channels at the die edge, out of the legalizer's reach
 SJ_CTS_ARGS_sj_keymgr_small = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 export CTS_ARGS ?= $(SJ_CTS_ARGS_$(SJ_UNIT)_$(SJ_BUILD))
+
+# The key gate flop-to-output paths came out of CTS 20 ps inside their limit, so repair aims for 50 ps
+SJ_SETUP_MARGIN_sj_keymgr_small = 50
+export SETUP_SLACK_MARGIN ?= $(or $(SJ_SETUP_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),0)
