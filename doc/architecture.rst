@@ -685,7 +685,10 @@ state, so a load, a zeroize or a slot starting to close shows in
 reaches the view a cycle late, and no APB read is decoded that early. The key
 bits of a response are zero except in the cycle that answers a read of a slot
 that was valid and not closing when it was read, so an idle port shows zeros
-whatever word its RAM still holds at the output. A load checks the command,
+whatever word its RAM still holds at the output. Each half of the key has
+its own gate flop, and the upper half also requires an XTS-AES-256 slot
+(the upper half of a 128-bit slot's row is zero), so that no flop drives
+more than 128 gates on the way to the output port. A load checks the command,
 then unwraps in an iterative AES-256 inverse cipher at two cycles a round,
 whose round keys run backward from the last two KEK round keys found by one
 forward expansion per load. The same key step then expands K into the
@@ -696,8 +699,13 @@ RAMs keep the last word read at their outputs, so in the cycle after the
 write each port that has no read of its own reads the zeroed row, and the
 zeroize is done 38 cycles after its start. The unwrap engine clears every
 register that held key material or KEK round keys when a load ends, whatever
-its result, and a zeroize of the slot being loaded aborts the load with the
-same clear.
+its result. A zeroize of the slot being loaded aborts the load at once, and
+the engine is cleared in the next cycle. The row write and the engine clear
+are driven from flops only, because the zeroize command arrives late in the
+cycle from the register file. A zeroize that arrives in the very cycle of the
+row write therefore lets the write happen, but the load still reports
+aborted, the slot stays invalid and closing, and the zero write overwrites
+the row.
 
 Registers
 ~~~~~~~~~

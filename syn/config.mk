@@ -113,3 +113,12 @@ endif
 ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),)
 export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD))
 endif
+
+# The key manager's macro clock pins face halo-only channels at the die
+# edge, where a dummy clock load cannot be legalized, so its tree gets none.
+# Its key gate flop-to-output paths came out of the tree 20 ps inside their
+# budget, so repair aims for a 50 ps setup margin there.
+SJ_CTS_ARGS_sj_keymgr_small = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+SJ_SETUP_MARGIN_sj_keymgr_small = 50
+export CTS_ARGS ?= $(SJ_CTS_ARGS_$(SJ_UNIT)_$(SJ_BUILD))
+export SETUP_SLACK_MARGIN ?= $(or $(SJ_SETUP_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),0)
