@@ -30,6 +30,7 @@ rtl/scope/sj_scope.sv
 rtl/common/sj_gf128_mul.sv
 rtl/tweak/sj_alpha_pow_table.sv
 rtl/tweak/sj_tweak_jump.sv
+rtl/tweak/sj_tweak_queue.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_xts_seq.sv

@@ -30,6 +30,8 @@ module sj_tweak_gen_chk
     input logic                                          first_in_ready,
     input logic       [FirstCountW-1:0]                  first_count,
     input logic                                          lane_out_valid,
+    input logic       [            5:0]                  table_wr_ptr_q,
+    input logic       [            5:0]                  table_rd_ptr_q,
     input logic                                          out_valid,
     input logic                                          out_result_cipher,
     input logic       [            1:0]                  out_result_dest,
@@ -196,6 +198,11 @@ module sj_tweak_gen_chk
   key_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) twk_km_rd |-> wait_valid && !wait_prefail);
 
+  // A result is read back LaneLatency - 1 cycles after it is written
+  table_in_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    6'(table_wr_ptr_q - table_rd_ptr_q) <= 6'(LaneLatency));
+
   lane_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     lane_out_valid == (out_valid && out_result_cipher));
@@ -309,6 +316,8 @@ bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
     .first_in_ready    (first_in_ready),
     .first_count       (first_count),
     .lane_out_valid    (lane_out_valid),
+    .table_wr_ptr_q    (table_wr_ptr_q),
+    .table_rd_ptr_q    (table_rd_ptr_q),
     .out_valid         (out_valid),
     .out_result_cipher (out_result.cipher),
     .out_result_dest   (out_result.job.dest),

@@ -370,11 +370,17 @@ module sj_tweak_gen
   assign lane_out_valid = seq_twk_lane_valid;
   assign lane_out_block = seq_twk_lane_block;
 
-  // Results ride beside the lane. The line is a packed shift register, one
-  // flop stage per lane stage, because an unpacked array of this size is
-  // taken for a RAM. A stage loads only when a valid result moves into it.
+  // Results wait in a table beside the lane. Only the valid bit runs through
+  // flops. Each result is written once, one cycle after the key read, and
+  // read back one cycle before the lane returns its tweak.
+  localparam int TableDepth = 64;
+  localparam int TablePtrW = $clog2(TableDepth);
+
   logic    [LaneLatency:0] result_valid_q;
-  result_t [LaneLatency:0] result_q;
+  result_t                 result_q;
+  logic    [TablePtrW-1:0] table_wr_ptr_q;
+  logic    [TablePtrW-1:0] table_rd_ptr_q;
+  logic                    table_read;
   logic                    out_valid;
   result_t                 out_result;
 
@@ -388,23 +394,60 @@ module sj_tweak_gen
 
   always_ff @(posedge clk) begin
     if (key_valid_q) begin
-      result_q[0] <= key_result;
+      result_q <= key_result;
     end
-    for (int stage = 1; stage <= LaneLatency; stage++) begin
-      if (result_valid_q[stage-1]) begin
-        result_q[stage] <= result_q[stage-1];
+  end
+
+  assign table_read = result_valid_q[LaneLatency-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_wr_ptr_q <= '0;
+      table_rd_ptr_q <= '0;
+    end else begin
+      if (result_valid_q[0]) begin
+        table_wr_ptr_q <= table_wr_ptr_q + 1'b1;
+      end
+      if (table_read) begin
+        table_rd_ptr_q <= table_rd_ptr_q + 1'b1;
       end
     end
   end
 
-  assign out_valid  = result_valid_q[LaneLatency];
-  assign out_result = result_q[LaneLatency];
+  // 64 entries rather than the 20 that the reservations allow, so that the
+  // table maps onto the register-file macros instead of flops
+  sj_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width($bits(result_t))
+  ) u_result_table (
+      .clk    (clk),
+      .wr_en  (result_valid_q[0]),
+      .wr_addr(table_wr_ptr_q),
+      .wr_data(result_q),
+      .rd_en  (table_read),
+      .rd_addr(table_rd_ptr_q),
+      .rd_data(out_result)
+  );
+
+  assign out_valid = result_valid_q[LaneLatency];
+
+  // Queue entry staging. The lane's tweak and the table word are registered
+  // here and written into the queues a cycle after the push, because a port
+  // that reaches every queue entry needs a hold buffer chain on each of them.
+  logic [BlockW-1:0] stage_tweak_q;
+  result_t           stage_result_q;
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      stage_tweak_q  <= out_result.cipher ? lane_out_block : '0;
+      stage_result_q <= out_result;
+    end
+  end
 
   // Queues
 
-  logic       [     BlockW-1:0]                  out_tweak;
-  tweak_ent_t                                    out_entry;
-  first_ent_t                                    out_first;
+  tweak_ent_t                                    stage_entry;
+  first_ent_t                                    stage_first;
   logic       [            1:0]                  tq_push;
   logic       [            1:0]                  tq_in_ready;
   logic       [            1:0][QueueCountW-1:0] tq_count;
@@ -416,36 +459,34 @@ module sj_tweak_gen
   logic       [FirstCountW-1:0]                  first_count;
 
   always_comb begin
-    out_tweak = out_result.cipher ? lane_out_block : '0;
-
-    out_entry.tweak = out_tweak;
-    out_entry.slot = out_result.slot;
-    out_entry.gen = out_result.gen;
-    out_entry.key256 = out_result.key256;
-    out_entry.fail = out_result.fail;
-    out_entry.code = out_result.code;
-    out_entry.ctx = out_result.job.ctx;
-    out_entry.unit = out_result.job.unit;
-
-    out_first.dir = out_result.job.dir;
-    out_first.ctx = out_result.job.ctx;
-    out_first.code = out_result.code;
-    out_first.rec.tweak = out_tweak;
-    out_first.rec.slot = out_result.slot;
-    out_first.rec.gen = out_result.gen;
-    out_first.rec.key256 = out_result.key256;
-    out_first.rec.failed = out_result.fail;
-    out_first.rec.ns = out_result.job.ns;
-    out_first.rec.epoch = out_result.job.epoch;
-
     for (int dir = 0; dir < 2; dir++) begin
       tq_push[dir] = out_valid && (out_result.job.dest == ReqW'(dir));
     end
     first_push = out_valid && (out_result.job.dest == ReqFirst);
+
+    stage_entry.tweak = stage_tweak_q;
+    stage_entry.slot = stage_result_q.slot;
+    stage_entry.gen = stage_result_q.gen;
+    stage_entry.key256 = stage_result_q.key256;
+    stage_entry.fail = stage_result_q.fail;
+    stage_entry.code = stage_result_q.code;
+    stage_entry.ctx = stage_result_q.job.ctx;
+    stage_entry.unit = stage_result_q.job.unit;
+
+    stage_first.dir = stage_result_q.job.dir;
+    stage_first.ctx = stage_result_q.job.ctx;
+    stage_first.code = stage_result_q.code;
+    stage_first.rec.tweak = stage_tweak_q;
+    stage_first.rec.slot = stage_result_q.slot;
+    stage_first.rec.gen = stage_result_q.gen;
+    stage_first.rec.key256 = stage_result_q.key256;
+    stage_first.rec.failed = stage_result_q.fail;
+    stage_first.rec.ns = stage_result_q.job.ns;
+    stage_first.rec.epoch = stage_result_q.job.epoch;
   end
 
   for (genvar dir = 0; dir < 2; dir++) begin : g_tweak_queue
-    sj_fifo #(
+    sj_tweak_queue #(
         .Width($bits(tweak_ent_t)),
         .Depth(TweakQueueDepth)
     ) u_tweak_queue (
@@ -453,7 +494,7 @@ module sj_tweak_gen
         .rst_n    (rst_n),
         .in_valid (tq_push[dir]),
         .in_ready (tq_in_ready[dir]),
-        .in_data  (out_entry),
+        .in_data  (stage_entry),
         .out_valid(twk_seq_tq_valid[dir]),
         .out_ready(seq_twk_tq_ready[dir]),
         .out_data (twk_seq_tq[dir]),
@@ -463,7 +504,7 @@ module sj_tweak_gen
     assign release_entry[dir] = twk_seq_tq_valid[dir] && seq_twk_tq_ready[dir];
   end
 
-  sj_fifo #(
+  sj_tweak_queue #(
       .Width($bits(first_ent_t)),
       .Depth(FirstTweakDepth)
   ) u_first_queue (
@@ -471,7 +512,7 @@ module sj_tweak_gen
       .rst_n    (rst_n),
       .in_valid (first_push),
       .in_ready (first_in_ready),
-      .in_data  (out_first),
+      .in_data  (stage_first),
       .out_valid(first_valid),
       .out_ready(first_pop),
       .out_data (first_head),
@@ -639,6 +680,9 @@ module sj_tweak_gen
     granted_req.first,
     granted_req.block,
     lane_out_valid,
+    stage_result_q.cipher,
+    stage_result_q.job.dest,
+    stage_result_q.job.prefail,
     tq_in_ready,
     tq_count,
     first_in_ready,

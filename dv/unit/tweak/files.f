@@ -1,4 +1,5 @@
 rtl/sj_pkg.sv
+rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv
 rtl/common/sj_skid.sv
 rtl/common/sj_ready_skid.sv
@@ -14,6 +15,7 @@ rtl/scope/sj_scope.sv
 rtl/common/sj_gf128_mul.sv
 rtl/tweak/sj_alpha_pow_table.sv
 rtl/tweak/sj_tweak_jump.sv
+rtl/tweak/sj_tweak_queue.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/chk/sj_fifo_chk.sv
 rtl/chk/sj_skid_chk.sv

@@ -1,0 +1,85 @@
+// Flop FIFO whose write data comes one cycle after its push. We take the
+// push and update the count exactly as sj_fifo does, then store the data on
+// the next cycle. An entry read in that cycle is taken from in_data instead,
+// so the queue looks the same at its ports as sj_fifo with prompt data. The
+// writer can then register wide data first and keep input ports out of the
+// storage flops.
+module sj_tweak_queue #(
+    parameter  int Width  = 8,
+    parameter  int Depth  = 4,
+    localparam int PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int CountW = $clog2(Depth + 1)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    output logic              in_ready,
+    input  logic [ Width-1:0] in_data,
+    output logic              out_valid,
+    input  logic              out_ready,
+    output logic [ Width-1:0] out_data,
+    output logic [CountW-1:0] count
+);
+
+  logic [Width-1:0] mem_q      [Depth];
+  logic [ PtrW-1:0] wr_ptr_q;
+  logic [ PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic             late_valid_q;
+  logic [ PtrW-1:0] late_ptr_q;
+  logic             late_head;
+  logic             push;
+  logic             pop;
+
+  assign in_ready  = (count_q != CountW'(Depth));
+  assign out_valid = (count_q != '0);
+  assign count     = count_q;
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    if (ptr == PtrW'(Depth - 1)) begin
+      next_ptr = '0;
+    end else begin
+      next_ptr = ptr + 1'b1;
+    end
+  endfunction
+
+  // Pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      late_valid_q <= 1'b0;
+      late_ptr_q   <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+      late_valid_q <= push;
+      if (push) begin
+        late_ptr_q <= wr_ptr_q;
+      end
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk) begin
+    if (late_valid_q) begin
+      mem_q[late_ptr_q] <= in_data;
+    end
+  end
+
+  // The entry pushed last cycle is always in the queue now, so it is the
+  // head exactly when the read pointer names it
+  assign late_head = late_valid_q && (rd_ptr_q == late_ptr_q);
+  assign out_data  = late_head ? in_data : mem_q[rd_ptr_q];
+
+endmodule
