@@ -521,13 +521,21 @@ module sj_tweak_gen
 
   // Starting blocks of the first requests in grant order. The first-tweak
   // reservation bounds this queue as well, and it pops with the first-tweak
-  // queue, so its head always belongs to that queue's head.
+  // queue, so its head always belongs to that queue's head. The block is
+  // registered once at the grant and stored from there.
+  logic [  BlockIdxW-1:0] block_q;
   logic [  BlockIdxW-1:0] block_head;
   logic                   block_valid;
   logic                   block_in_ready;
   logic [FirstCountW-1:0] block_count;
 
-  sj_fifo #(
+  always_ff @(posedge clk) begin
+    if (grant[ReqFirst]) begin
+      block_q <= req[ReqFirst].block;
+    end
+  end
+
+  sj_tweak_queue #(
       .Width(BlockIdxW),
       .Depth(FirstTweakDepth)
   ) u_block_queue (
@@ -535,7 +543,7 @@ module sj_tweak_gen
       .rst_n    (rst_n),
       .in_valid (grant[ReqFirst]),
       .in_ready (block_in_ready),
-      .in_data  (req[ReqFirst].block),
+      .in_data  (block_q),
       .out_valid(block_valid),
       .out_ready(first_pop),
       .out_data (block_head),
