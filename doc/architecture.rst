@@ -538,6 +538,27 @@ large build), and reaches the head of its queue 37 cycles after the grant.
 We register the resolver's response because the generator and the resolver
 are laid out apart, and a path from the resolver's output straight to the
 key manager's read port would have to cross both units in one cycle.
+
+While a request is in the lane, its result (requester, context, namespace,
+epoch, unit, slot, generation, key size and error code, 129 bits) waits in a
+table (``sj_ram_1r1w``) instead of a shift register beside the lane. Only a
+valid bit per lane stage stays in flops. A result is written one cycle after
+the key read and read back one cycle before the lane returns its tweak, so
+at most 28 are stored at once. The table has 64 entries anyway, because a
+smaller one would stay in flops rather than map onto the register-file
+macros.
+
+The lane's tweak and the table word are registered once, and each queue
+(``sj_tweak_queue``) counts its push in the usual cycle but stores the entry
+from those registers a cycle later. In that cycle a queue whose head is the
+new entry reads it from the registers, so the queue behaves at its ports
+like ``sj_fifo``. The starting block of a first tweak goes into its queue the
+same way. We do this because after the clock tree every flop that takes an
+input port straight into its D input needs its own chain of hold buffers,
+and the tweaks of the three queues alone fill 2,560 flops. The lane key
+register still takes K_T straight from the key manager, because the lane
+needs the key in the cycle after the read and the generator may not pass it
+from port to port.
 First tweaks wait in a four-entry queue. A head with ``j``
 above 0 goes through the jump (``sj_tweak_jump``, beside the generator in
 ``sj_top``), which multiplies by ``alpha^(2^k)`` for each set bit ``k`` of
