@@ -414,8 +414,8 @@ module sj_tweak_gen
     end
   end
 
-  // 64 entries rather than the 20 that the reservations allow, so that the
-  // table maps onto the register-file macros instead of flops
+  // At most 28 entries are in use. We take 64 so that the table maps onto
+  // the register-file macros instead of flops.
   sj_ram_1r1w #(
       .Depth(TableDepth),
       .Width($bits(result_t))
@@ -434,8 +434,8 @@ module sj_tweak_gen
   // Queue entry staging. The lane's tweak and the table word are registered
   // here and written into the queues a cycle after the push, because a port
   // that reaches every queue entry needs a hold buffer chain on each of them.
-  logic [BlockW-1:0] stage_tweak_q;
-  result_t           stage_result_q;
+  logic    [BlockW-1:0] stage_tweak_q;
+  result_t              stage_result_q;
 
   always_ff @(posedge clk) begin
     if (out_valid) begin

@@ -1,9 +1,7 @@
-// Flop FIFO whose write data comes one cycle after its push. We take the
-// push and update the count exactly as sj_fifo does, then store the data on
-// the next cycle. An entry read in that cycle is taken from in_data instead,
-// so the queue looks the same at its ports as sj_fifo with prompt data. The
-// writer can then register wide data first and keep input ports out of the
-// storage flops.
+// Flop FIFO whose write data comes one cycle after its push. The push and
+// the count work as in sj_fifo, and the entry is stored on the next cycle,
+// when a read of it is served from in_data. A writer can then register wide
+// data first and keep input ports away from the storage flops.
 module sj_tweak_queue #(
     parameter  int Width  = 8,
     parameter  int Depth  = 4,
@@ -21,15 +19,15 @@ module sj_tweak_queue #(
     output logic [CountW-1:0] count
 );
 
-  logic [Width-1:0] mem_q      [Depth];
-  logic [ PtrW-1:0] wr_ptr_q;
-  logic [ PtrW-1:0] rd_ptr_q;
+  logic [ Width-1:0] mem_q        [Depth];
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
-  logic             late_valid_q;
-  logic [ PtrW-1:0] late_ptr_q;
-  logic             late_head;
-  logic             push;
-  logic             pop;
+  logic              late_valid_q;
+  logic [  PtrW-1:0] late_ptr_q;
+  logic              late_head;
+  logic              push;
+  logic              pop;
 
   assign in_ready  = (count_q != CountW'(Depth));
   assign out_valid = (count_q != '0);
