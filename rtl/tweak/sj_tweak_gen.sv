@@ -521,10 +521,13 @@ module sj_tweak_gen
 
   // Starting blocks of the first requests in grant order. The first-tweak
   // reservation bounds this queue as well, and it pops with the first-tweak
-  // queue, so its head always belongs to that queue's head. The block is
-  // registered once at the grant and stored from there.
+  // queue, so its head always belongs to that queue's head. We register the
+  // block at the grant with a flag for j above 0, so that the jump's valid
+  // does not wait for a compare of the queue head.
   logic [  BlockIdxW-1:0] block_q;
+  logic                   block_jump_q;
   logic [  BlockIdxW-1:0] block_head;
+  logic                   block_head_jump;
   logic                   block_valid;
   logic                   block_in_ready;
   logic [FirstCountW-1:0] block_count;
@@ -532,21 +535,22 @@ module sj_tweak_gen
   always_ff @(posedge clk) begin
     if (grant[ReqFirst]) begin
       block_q <= req[ReqFirst].block;
+      block_jump_q <= (req[ReqFirst].block != '0);
     end
   end
 
   sj_tweak_queue #(
-      .Width(BlockIdxW),
+      .Width(BlockIdxW + 1),
       .Depth(FirstTweakDepth)
   ) u_block_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (grant[ReqFirst]),
       .in_ready (block_in_ready),
-      .in_data  (block_q),
+      .in_data  ({block_jump_q, block_q}),
       .out_valid(block_valid),
       .out_ready(first_pop),
-      .out_data (block_head),
+      .out_data ({block_head_jump, block_head}),
       .count    (block_count)
   );
 
@@ -565,7 +569,7 @@ module sj_tweak_gen
   logic                    record_in_ready;
   first_ent_t              record_in;
 
-  assign head_jump = !first_head.rec.failed && (block_head != '0);
+  assign head_jump = !first_head.rec.failed && block_head_jump;
   assign jump_in_valid = first_valid && head_jump;
   assign head_direct = first_valid && !head_jump && jump_in_ready && record_in_ready;
 

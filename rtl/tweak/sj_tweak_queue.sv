@@ -1,7 +1,7 @@
 // Flop FIFO whose write data comes one cycle after its push. The push and
-// the count work as in sj_fifo, and the entry is stored on the next cycle,
-// when a read of it is served from in_data. A writer can then register wide
-// data first and keep input ports away from the storage flops.
+// the count work as in sj_fifo, the entry is stored on the next cycle, and
+// the head is kept in a register of its own so that out_data leaves a flop.
+// A head that was pushed last cycle is taken from in_data instead.
 module sj_tweak_queue #(
     parameter  int Width  = 8,
     parameter  int Depth  = 4,
@@ -25,15 +25,12 @@ module sj_tweak_queue #(
   logic [CountW-1:0] count_q;
   logic              late_valid_q;
   logic [  PtrW-1:0] late_ptr_q;
-  logic              late_head;
+  logic [ Width-1:0] head_q;
+  logic              head_late_q;
+  logic [  PtrW-1:0] second_ptr;
+  logic [ Width-1:0] second_data;
   logic              push;
   logic              pop;
-
-  assign in_ready  = (count_q != CountW'(Depth));
-  assign out_valid = (count_q != '0);
-  assign count     = count_q;
-  assign push      = in_valid && in_ready;
-  assign pop       = out_valid && out_ready;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     if (ptr == PtrW'(Depth - 1)) begin
@@ -43,6 +40,12 @@ module sj_tweak_queue #(
     end
   endfunction
 
+  assign in_ready  = (count_q != CountW'(Depth));
+  assign out_valid = (count_q != '0);
+  assign count     = count_q;
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+
   // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,6 +54,7 @@ module sj_tweak_queue #(
       count_q      <= '0;
       late_valid_q <= 1'b0;
       late_ptr_q   <= '0;
+      head_late_q  <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -65,6 +69,7 @@ module sj_tweak_queue #(
       if (push) begin
         late_ptr_q <= wr_ptr_q;
       end
+      head_late_q <= push && (count_q == CountW'(pop));
     end
   end
 
@@ -75,9 +80,14 @@ module sj_tweak_queue #(
     end
   end
 
-  // The entry pushed last cycle is always in the queue now, so it is the
-  // head exactly when the read pointer names it
-  assign late_head = late_valid_q && (rd_ptr_q == late_ptr_q);
-  assign out_data  = late_head ? in_data : mem_q[rd_ptr_q];
+  // Head register. The entry behind the head may be the one being stored
+  // this cycle, so it is taken from in_data in that case.
+  assign second_ptr  = next_ptr(rd_ptr_q);
+  assign second_data = (late_valid_q && (late_ptr_q == second_ptr)) ? in_data : mem_q[second_ptr];
+  assign out_data    = head_late_q ? in_data : head_q;
+
+  always_ff @(posedge clk) begin
+    head_q <= pop ? second_data : out_data;
+  end
 
 endmodule

@@ -27,6 +27,7 @@ rtl/chk/sj_aes_lane_chk.sv
 rtl/chk/sj_scope_chk.sv
 rtl/chk/sj_gf128_mul_chk.sv
 rtl/chk/sj_tweak_jump_chk.sv
+rtl/chk/sj_tweak_queue_chk.sv
 rtl/chk/sj_tweak_gen_chk.sv
 dv/unit/tweak/sj_tweak_tb.sv
 --top-module sj_tweak_tb
