@@ -552,13 +552,16 @@ The lane's tweak and the table word are registered once, and each queue
 (``sj_tweak_queue``) counts its push in the usual cycle but stores the entry
 from those registers a cycle later. In that cycle a queue whose head is the
 new entry reads it from the registers, so the queue behaves at its ports
-like ``sj_fifo``. The starting block of a first tweak goes into its queue the
-same way. We do this because after the clock tree every flop that takes an
-input port straight into its D input needs its own chain of hold buffers,
-and the tweaks of the three queues alone fill 2,560 flops. The lane key
-register still takes K_T straight from the key manager, because the lane
-needs the key in the cycle after the read and the generator may not pass it
-from port to port.
+like ``sj_fifo``. Otherwise the head comes from a register of its own, which
+loads the next entry on a pop, so the queue ports and the jump's inputs leave
+a flop through a single select instead of a read multiplexer. The starting
+block of a first tweak goes into its queue the same way, with a flag for
+``j`` above 0 computed at the grant. We do this because after the clock tree
+every flop that takes an input port straight into its D input needs a chain
+of hold buffers, and the tweaks of the three queues alone fill 2,560 flops.
+The lane key register still takes K_T straight from the key manager, because
+the lane needs the key in the cycle after the read and the generator may not
+pass it from port to port.
 First tweaks wait in a four-entry queue. A head with ``j``
 above 0 goes through the jump (``sj_tweak_jump``, beside the generator in
 ``sj_top``), which multiplies by ``alpha^(2^k)`` for each set bit ``k`` of
