@@ -556,9 +556,10 @@ like ``sj_fifo``. Otherwise the head comes from a register of its own, which
 loads the next entry on a pop, so the queue ports and the jump's inputs leave
 a flop through a single select instead of a read multiplexer. The starting
 block of a first tweak goes into its queue the same way, with a flag for
-``j`` above 0 computed at the grant. We do this because after the clock tree
-every flop that takes an input port straight into its D input needs a chain
-of hold buffers, and the tweaks of the three queues alone fill 2,560 flops.
+``j`` above 0 computed at the grant. This way the lane's tweak port reaches
+128 flops instead of the 2,560 tweak flops of the three queues. A flop that
+an input port reaches through little logic fails hold after the clock tree
+unless buffers are placed in front of it.
 The lane key register still takes K_T straight from the key manager, because
 the lane needs the key in the cycle after the read and the generator may not
 pass it from port to port.

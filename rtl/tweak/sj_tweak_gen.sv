@@ -432,8 +432,8 @@ module sj_tweak_gen
   assign out_valid = result_valid_q[LaneLatency];
 
   // Queue entry staging. The lane's tweak and the table word are registered
-  // here and written into the queues a cycle after the push, because a port
-  // that reaches every queue entry needs a hold buffer chain on each of them.
+  // here and written into the queues a cycle after the push, so that the
+  // lane's port reaches one register instead of every queue entry.
   logic    [BlockW-1:0] stage_tweak_q;
   result_t              stage_result_q;
 
