@@ -54,7 +54,6 @@ module sj_tweak_queue #(
       count_q      <= '0;
       late_valid_q <= 1'b0;
       late_ptr_q   <= '0;
-      head_late_q  <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -69,8 +68,15 @@ module sj_tweak_queue #(
       if (push) begin
         late_ptr_q <= wr_ptr_q;
       end
-      head_late_q <= push && (count_q == CountW'(pop));
     end
+  end
+
+  // The head select has no reset, because the asynchronous reset flop is too
+  // slow for its path through out_data to the ports. It loads in every cycle,
+  // and the push that makes the queue non-empty sets it, so no value from
+  // before that push is ever used.
+  always_ff @(posedge clk) begin
+    head_late_q <= push && (count_q == CountW'(pop));
   end
 
   // Storage
