@@ -577,9 +577,18 @@ finds its own context's chunk end in stage 2 takes the record from there,
 because the record buffer sees that write only after the read. A group
 taken from its skid in cycle ``t`` leaves on ``seq_cts`` in cycle ``t+31``.
 
-Stage 2 issues only when last cycle's key read was of its own slot. We pick
-the read from flops and assume that a planned issue goes ahead, so stage 1
-reads its key while stage 2 issues. In the small build's write direction a
+Stage 2 issues only when last cycle's key read was of its own slot. We
+assume that a planned issue goes ahead, so stage 1 reads its key while stage
+2 issues. The key read, the lane valids and the choice between stage 2 and
+the recombined block are all worked out a cycle early from the next state of
+the pipeline and registered, so each output port of the unit leaves a flop
+through at most a 2:1 multiplexer. The slot that a chunk's first group reads
+comes from a flop copy of the records' slot fields (``NumCtx`` entries of
+``SlotW`` bits, written with every record write), because the record RAM
+answers too late for the port. The read leaves out the record's failed bit,
+the scope check and the key check, which are known too late. A unit that has
+failed on one of them may therefore still read its key and wait one cycle
+for it, but it never uses it. In the small build's write direction a
 tweak encryption can take lane 0 in a cycle we planned to issue. The group
 then waits, and when the group behind it has another slot it reads its own
 key again, so one tweak request can delay the pipeline by two cycles. The

@@ -32,6 +32,7 @@ rtl/tweak/sj_alpha_pow_table.sv
 rtl/tweak/sj_tweak_jump.sv
 rtl/tweak/sj_tweak_gen.sv
 rtl/seq/sj_seq_steal.sv
+rtl/seq/sj_seq_exit.sv
 rtl/seq/sj_xts_seq.sv
 rtl/seq/sj_lane_feed.sv
 rtl/cts/sj_cts.sv

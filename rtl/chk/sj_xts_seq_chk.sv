@@ -37,6 +37,14 @@ module sj_xts_seq_chk
     input logic                                      seq_km_rd,
     input logic       [       SlotW-1:0]             seq_km_slot,
     input logic                                      issue_key_need,
+    input logic                                      issue_key_wait,
+    input logic                                      issue_plan_q,
+    input logic                                      s2_valid_q,
+    input logic                                      recomb_fail_q,
+    input logic                                      recomb_plan,
+    input logic                                      km_from_copy_q,
+    input logic       [       SlotW-1:0]             slot_copy_rd,
+    input logic       [       SlotW-1:0]             rec_rd_slot,
     input logic       [       SlotW-1:0]             issue_slot,
     input logic       [       Lanes-1:0]             issue_valid,
     input logic       [       Lanes-1:0]             lane_in_valid,
@@ -138,6 +146,24 @@ module sj_xts_seq_chk
       seq_km_slot
   ) == issue_slot));
 
+  // Plans made a cycle ahead agree with the state they were made for
+  issue_plan_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_plan_q == (s2_valid_q && !wait_q && !recomb_fail_q
+        && !((Lanes == 1) && $past(recomb_take))
+        && (($past(seq_km_rd) && ($past(seq_km_slot) == issue_slot)) || !issue_key_wait)));
+
+  recomb_plan_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recomb_plan == (recomb_held && (credit_q != '0)
+        && $past(seq_km_rd) && ($past(seq_km_slot) == recomb_slot)));
+
+  key_need_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && issue_key_need |-> issue_key_wait);
+
+  slot_copy_matches_record :
+  assert property (@(posedge clk) disable iff (!rst_n) km_from_copy_q |-> slot_copy_rd == rec_rd_slot);
+
   // Lane requests
   if (TweakSlot) begin : g_slot_priority
     one_input_per_lane :
@@ -204,6 +230,8 @@ bind sj_xts_seq sj_xts_seq_chk #(
     .take_group    (beat.group),
     .recomb_held   (u_steal.recomb_held_q),
     .issue_key_need(s2_q.key_need),
+    .issue_key_wait(s2_q.key_wait),
+    .rec_rd_slot   (rec_rd_data.slot),
     .issue_slot    (s2_q.slot),
     .recomb_slot   (side_rec_q.slot),
     .lane_in_valid (seq_lane_valid),

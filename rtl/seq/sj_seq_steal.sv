@@ -1,8 +1,9 @@
 // Ciphertext-stealing side of the XTS sequencer. When stage 2 issues a unit's
 // tail we keep its bytes, context and unit record in one side register, and
 // the recombined block that comes back for it waits in a register of its own
-// until its key is at the lane inputs and a credit is free. A key failure on
-// it is held for one cycle so that the sequencer can write it into the record.
+// until its key is at the lane inputs and a credit is free. The plan to issue
+// it is made a cycle ahead and registered. A key failure on it is held for one
+// cycle so that the sequencer can write it into the record.
 module sj_seq_steal
   import sj_pkg::*;
 #(
@@ -18,22 +19,25 @@ module sj_seq_steal
     input logic       [Lanes-1:0]             issue_tail,
     input logic       [Lanes-1:0]             issue_fail,
     input logic       [Lanes-1:0][BlockW-1:0] issue_tweak,
-    input logic       [Lanes-1:0][BlockW-1:0] issue_block,
+    input logic       [     BlockW-1:0]       issue_tail_block,
 
     // Recombined block from the stealing unit
     input  logic                  cts_seq_recomb_valid,
     output logic                  seq_cts_recomb_ready,
     input  logic     [BlockW-1:0] cts_seq_recomb_block,
     input  logic                  cts_seq_recomb_fail,
-    input  logic                  credit_free,
-    input  logic                  key_here,
+    input  logic                  credit_free_d,
+    input  logic                  key_read,
+    input  logic     [ SlotW-1:0] key_slot,
     input  logic                  lane_taken,
     input  key_rsp_t              km_seq_key,
 
     // Take of the recombined block
     output logic              wait_q,
-    output logic              gap_q,
-    output logic              recomb_plan,
+    output logic              wait_d,
+    output logic              gap_d,
+    output logic              recomb_plan_q,
+    output logic              recomb_plan_d,
     output logic              recomb_take,
     output logic              recomb_key_fail,
     output logic              recomb_key_bad,
@@ -49,6 +53,7 @@ module sj_seq_steal
 );
 
   logic recomb_held_q;
+  logic recomb_held_d;
   logic recomb_acked_q;
   logic recomb_cts_fail_q;
   logic recomb_in;
@@ -64,7 +69,7 @@ module sj_seq_steal
       for (int lane = 0; lane < Lanes; lane++) begin
         if (issue_tail[lane]) begin
           side_rec_q.tweak <= issue_tweak[lane];
-          side_tail_q <= issue_fail[lane] ? '0 : issue_block[lane];
+          side_tail_q <= issue_fail[lane] ? '0 : issue_tail_block;
         end
       end
     end
@@ -82,17 +87,22 @@ module sj_seq_steal
   assign recomb_in = wait_q && !recomb_held_q && cts_seq_recomb_valid;
   assign seq_cts_recomb_ready = recomb_held_q && !recomb_acked_q;
 
+  // A failed pair enters as a zero block
   always_ff @(posedge clk) begin
     if (recomb_in) begin
-      recomb_pre_q <= cts_seq_recomb_block ^ side_rec_q.tweak;
+      recomb_pre_q <= cts_seq_recomb_fail ? '0 : (cts_seq_recomb_block ^ side_rec_q.tweak);
       recomb_cts_fail_q <= cts_seq_recomb_fail;
     end
   end
 
-  // Take. The plan comes from flops and drives the lane request, and a tweak
-  // encryption on lane 0 puts the take itself off by a cycle.
-  assign recomb_plan = recomb_held_q && key_here && credit_free;
-  assign recomb_take = recomb_plan && !lane_taken;
+  // Take. The plan for the next cycle needs the block held then, this
+  // cycle's key read of the side slot and a free credit. A held block implies
+  // a waiting tail, so the side record cannot change under the compare. A
+  // tweak encryption on lane 0 puts the take itself off by a cycle.
+  assign recomb_held_d = recomb_in || (recomb_held_q && !recomb_take);
+  assign recomb_plan_d = recomb_held_d && key_read && (key_slot == side_rec_q.slot)
+      && credit_free_d;
+  assign recomb_take = recomb_plan_q && !lane_taken;
   assign recomb_piece_fail = recomb_cts_fail_q;
   assign recomb_key_bad = !km_seq_key.valid || km_seq_key.closing
       || (km_seq_key.gen != side_rec_q.gen) || (km_seq_key.key256 != side_rec_q.key256);
@@ -101,30 +111,25 @@ module sj_seq_steal
   // The key itself goes straight into the lane
   assign unused_key = ^km_seq_key.key;
 
+  assign wait_d = tail_issue || (wait_q && !recomb_take);
+  assign gap_d = (Lanes == 1) && recomb_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= 1'b0;
-      gap_q <= 1'b0;
       recomb_held_q <= 1'b0;
+      recomb_plan_q <= 1'b0;
       recomb_acked_q <= 1'b0;
       recomb_fail_q <= 1'b0;
     end else begin
-      if (tail_issue) begin
-        wait_q <= 1'b1;
-      end else if (recomb_take) begin
-        wait_q <= 1'b0;
-      end
-      if (recomb_in) begin
-        recomb_held_q <= 1'b1;
-      end else if (recomb_take) begin
-        recomb_held_q <= 1'b0;
-      end
+      wait_q <= wait_d;
+      recomb_held_q <= recomb_held_d;
+      recomb_plan_q <= recomb_plan_d;
       if (recomb_take) begin
         recomb_acked_q <= 1'b0;
       end else if (seq_cts_recomb_ready) begin
         recomb_acked_q <= 1'b1;
       end
-      gap_q <= (Lanes == 1) && recomb_take;
       recomb_fail_q <= recomb_key_fail;
     end
   end

@@ -74,6 +74,7 @@ module sj_xts_seq
   localparam int CreditCountW = $clog2(EgressDepth + 1);
   localparam int NsIndexW = (NumNs > 1) ? $clog2(NumNs) : 1;
   localparam int RecW = $bits(tweak_rec_t);
+  localparam int CtxIndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
 
   // Queue entry fields kept for stage 1
@@ -97,6 +98,7 @@ module sj_xts_seq
     logic [Lanes-1:0]   lane_valid;
     piece_t [Lanes-1:0] piece;
     entry_t             entry;
+    logic               key_wait;
   } stage1_t;
 
   typedef struct packed {
@@ -116,7 +118,9 @@ module sj_xts_seq
     logic [Lanes-1:0]        lane_valid;
     lane_issue_t [Lanes-1:0] lane;
     logic                    key_need;
+    logic                    key_wait;
     logic                    has_tail;
+    logic [BlockW-1:0]       tail_block;
     logic [SlotW-1:0]        slot;
     logic [GenW-1:0]         gen;
     logic                    key256;
@@ -155,7 +159,13 @@ module sj_xts_seq
   tweak_rec_t base_rec;
   tweak_rec_t unit_rec;
   logic [RecW-1:0] rec_rd_bits;
+  logic rec_wr_valid;
   logic rec_wr_ready;
+  logic rec_wr_fire;
+  logic [CtxW-1:0] rec_wr_ctx;
+  tweak_rec_t rec_wr_data;
+  logic rec_rd_en;
+  logic [SlotW-1:0] slot_copy_rd;
   logic unused_entry_id;
   logic unused_snoop_valid;
   logic [CtxW-1:0] unused_snoop_ctx;
@@ -169,36 +179,52 @@ module sj_xts_seq
   logic ns_in_range;
   logic [NsIndexW-1:0] ns_index;
   logic scope_ok;
-  logic base_failed_raw;
-  logic pre_fail_raw;
   logic pre_fail;
   logic entry_fail;
   logic scope_fail;
   logic unit_fail;
   logic sticky_fail;
-  logic key_read_raw;
+  logic beat_key_wait;
   logic [Lanes-1:0] lane_fail;
-  logic [Lanes-1:0] lane_fail_raw;
   logic [Lanes:0][BlockW-1:0] lane_tweak;
   logic [BlockW-1:0] next_tweak;
   logic [CreditW-1:0] s1_count;
 
   logic lane_taken;
-  logic key_rd_q;
-  logic [SlotW-1:0] key_slot_q;
-  logic s2_key_here;
-  logic issue_plan;
-  logic s1_read;
-  logic s2_read;
-  logic side_read;
+  logic issue_plan_q;
+  logic [Lanes-1:0] lane_valid_q;
+  logic km_rd_q;
+  logic km_from_copy_q;
+  logic [SlotW-1:0] km_slot_q;
+
+  // Next-cycle plan
+  logic load_s2;
+  logic s1_valid_d;
+  logic s2_valid_d;
+  logic s1_key_wait_d;
+  logic s2_key_wait_d;
+  logic [Lanes-1:0] s2_lane_valid_d;
+  logic [SlotW-1:0] s1_slot_d;
+  logic s1_slot_copy_d;
+  logic [SlotW-1:0] s2_slot_d;
+  logic [SlotW-1:0] side_slot_d;
+  logic s2_key_here_d;
+  logic issue_plan_d;
+  logic side_read_d;
+  logic s1_read_d;
+  logic s2_read_d;
+  logic km_rd_d;
+  logic km_from_copy_d;
+  logic [SlotW-1:0] km_slot_d;
+  logic credit_free_d;
+  logic wait_d;
+  logic gap_d;
+  logic recomb_plan_d;
 
   logic [Lanes-1:0] issue_valid;
   logic [Lanes-1:0] issue_tail;
   logic [Lanes-1:0] issue_fail;
   logic [Lanes-1:0][BlockW-1:0] issue_tweak;
-  logic [Lanes-1:0][BlockW-1:0] issue_block;
-  logic [Lanes-1:0][BlockW-1:0] lane_out_tweak;
-  logic [Lanes-1:0] lane_out_key_fail;
 
   logic [Lanes-1:0] eg_valid_q;
   seq_piece_t [Lanes-1:0] eg_piece_q;
@@ -210,7 +236,6 @@ module sj_xts_seq
   logic [Lanes-1:0][BlockW-1:0] piece_tweak;
   logic tail_issue;
   logic wait_q;
-  logic gap_q;
   logic recomb_fail_q;
   logic recomb_plan;
   logic recomb_take;
@@ -286,7 +311,7 @@ module sj_xts_seq
   // one lane, and the cycle after one that failed its key check, in which we
   // write the failure into the tweak record.
   assign lane_taken = TweakSlot && twk_seq_lane_valid;
-  assign advance = s2_valid_q ? (issue_plan && !lane_taken) : !recomb_fail_q;
+  assign advance = s2_valid_q ? (issue_plan_q && !lane_taken) : !recomb_fail_q;
 
   always_comb begin
     piece_count = '0;
@@ -300,6 +325,24 @@ module sj_xts_seq
   assign tweak_ok = !beat.group.tq_pop || entry_valid;
   assign accept = beat_valid && advance && credit_ok && tweak_ok;
   assign entry_take = accept && beat.group.tq_pop;
+
+  // Whether the group will want a key. This leaves out the record's failed
+  // bit, the scope check and the key check, which are known too late, so a
+  // unit that has failed on one of them may still read and wait for its key.
+  always_comb begin
+    logic running;
+    running = beat.group.idle || beat.group.fail || (beat.group.tq_pop && entry_head.fail);
+    beat_key_wait = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (beat.lane_valid[lane] && beat.piece[lane].fail) begin
+        running = 1'b1;
+      end
+      if (beat.lane_valid[lane] && !running && !beat.piece[lane].tail
+          && (beat.piece[lane].bytes == FullBytes)) begin
+        beat_key_wait = 1'b1;
+      end
+    end
+  end
 
   // Egress credits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,6 +369,7 @@ module sj_xts_seq
       s1_q.group      <= beat.group;
       s1_q.lane_valid <= beat.lane_valid;
       s1_q.piece      <= beat.piece;
+      s1_q.key_wait   <= beat_key_wait;
     end
     if (entry_take) begin
       s1_q.entry.tweak  <= entry_head.tweak;
@@ -346,6 +390,12 @@ module sj_xts_seq
       && !recomb_fail_q;
   assign rec_rd_data = tweak_rec_t'(rec_rd_bits);
 
+  assign rec_wr_valid = write_back_now || recomb_fail_q || (live_q && twk_seq_init_valid);
+  assign rec_wr_fire = rec_wr_valid && rec_wr_ready;
+  assign rec_wr_ctx = write_back_now ? s2_q.ctx : (recomb_fail_q ? side_ctx_q : twk_seq_init_ctx);
+  assign rec_wr_data = write_back_now ? rec_out : (recomb_fail_q ? side_fail_rec : twk_seq_init_rec);
+  assign rec_rd_en = accept && beat.group.chunk_first && !beat.group.idle;
+
   sj_rec_wbuf #(
       .Width  (RecW),
       .NumCtx (NumCtx),
@@ -353,17 +403,33 @@ module sj_xts_seq
   ) u_tweak_rec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   (write_back_now || recomb_fail_q || (live_q && twk_seq_init_valid)),
+      .wr_valid   (rec_wr_valid),
       .wr_ready   (rec_wr_ready),
-      .wr_ctx     (write_back_now ? s2_q.ctx : (recomb_fail_q ? side_ctx_q : twk_seq_init_ctx)),
-      .wr_data    (write_back_now ? rec_out : (recomb_fail_q ? side_fail_rec : twk_seq_init_rec)),
-      .rd_en      (accept && beat.group.chunk_first && !beat.group.idle),
+      .wr_ctx     (rec_wr_ctx),
+      .wr_data    (rec_wr_data),
+      .rd_en      (rec_rd_en),
       .rd_ctx     (beat.group.ctx),
       .rd_data    (rec_rd_bits),
       .rd_consume (advance && s1_valid_q && s1_q.group.chunk_first && !s1_q.group.idle),
       .snoop_valid(unused_snoop_valid),
       .snoop_ctx  (unused_snoop_ctx),
       .snoop_data (unused_snoop_data)
+  );
+
+  // Copy of the records' slot fields in flops, written with every record
+  // write. It gives the key read of a chunk's first group a slot from a flop,
+  // because the record itself comes out of a macro too late for the port.
+  sj_ram_1r1w #(
+      .Depth(NumCtx),
+      .Width(SlotW)
+  ) u_slot_copy (
+      .clk    (clk),
+      .wr_en  (rec_wr_fire),
+      .wr_addr(rec_wr_ctx[CtxIndexW-1:0]),
+      .wr_data(rec_wr_data.slot),
+      .rd_en  (rec_rd_en),
+      .rd_addr(beat.group.ctx[CtxIndexW-1:0]),
+      .rd_data(slot_copy_rd)
   );
 
   // Stage 2 key check
@@ -400,10 +466,7 @@ module sj_xts_seq
       && (scope_seq_epoch[ns_index] == base_rec.epoch);
 
   // Failures. A framing failure on one piece carries on to the pieces behind
-  // it. The raw flags leave out this cycle's key check and feed the key read.
-  assign base_failed_raw = s1_q.group.chunk_first
-      ? ((s2_same_ctx && s2_q.write_back) ? s2_q.rec.failed : rec_rd_data.failed) : unit_q.failed;
-  assign pre_fail_raw = base_failed_raw || s1_q.group.fail;
+  // it.
   assign pre_fail = base_rec.failed || s1_q.group.fail || key_fail_forward;
   assign entry_fail = s1_q.group.tq_pop && s1_q.entry.fail;
   assign scope_fail = s1_q.group.unit_begin && !scope_ok;
@@ -412,31 +475,16 @@ module sj_xts_seq
   // A unit's tail is the only short piece that may pass
   always_comb begin
     logic running;
-    logic running_raw;
     logic short;
     running = unit_fail || s1_q.group.idle;
-    running_raw = pre_fail_raw || entry_fail || s1_q.group.idle;
     sticky_fail = unit_fail;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (s1_q.lane_valid[lane] && s1_q.piece[lane].fail) begin
         running = 1'b1;
-        running_raw = 1'b1;
         sticky_fail = 1'b1;
       end
       short = (s1_q.piece[lane].bytes != FullBytes) && !s1_q.piece[lane].tail;
       lane_fail[lane] = running || short;
-      lane_fail_raw[lane] = running_raw || short;
-    end
-  end
-
-  // The key read leaves out the scope check and the key check of stage 2,
-  // which come from ports, so it may fetch a key that a failed unit does not
-  // use. A tail needs no key.
-  always_comb begin
-    key_read_raw = 1'b0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      key_read_raw = key_read_raw || (s1_q.lane_valid[lane] && !lane_fail_raw[lane]
-          && !s1_q.piece[lane].tail);
     end
   end
 
@@ -485,11 +533,16 @@ module sj_xts_seq
     s2_d.write_back = s1_q.group.chunk_last && !s1_q.group.idle;
     s2_d.lane_valid = s1_q.lane_valid;
     s2_d.key_need = 1'b0;
+    s2_d.key_wait = s1_q.key_wait;
     s2_d.has_tail = 1'b0;
+    s2_d.tail_block = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      s2_d.lane[lane].block = s1_q.piece[lane].data ^ (s1_q.piece[lane].tail ? '0 : piece_tweak[lane]);
-      if (lane_fail[lane]) begin
+      s2_d.lane[lane].block = s1_q.piece[lane].data ^ piece_tweak[lane];
+      if (lane_fail[lane] || s1_q.piece[lane].tail) begin
         s2_d.lane[lane].block = '0;
+      end
+      if (s1_q.lane_valid[lane] && s1_q.piece[lane].tail && !lane_fail[lane]) begin
+        s2_d.tail_block = s1_q.piece[lane].data;
       end
       s2_d.lane[lane].tweak = piece_tweak[lane];
       s2_d.lane[lane].bytes = s1_q.piece[lane].bytes;
@@ -541,6 +594,7 @@ module sj_xts_seq
       s2_q <= s2_d;
     end else if (s2_poison) begin
       s2_q.key_need <= 1'b0;
+      s2_q.key_wait <= 1'b0;
       s2_q.report <= 1'b0;
       s2_q.rec.failed <= 1'b1;
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -550,38 +604,103 @@ module sj_xts_seq
     end
   end
 
-  // Key reads. The key answers at the lane inputs one cycle after its read,
-  // so stage 2 issues only when last cycle's read was of its slot. We decide
-  // the read from flops alone and assume that a planned issue goes ahead. A
-  // tweak encryption that takes the lane instead can cost a second cycle,
-  // when the group behind needs another slot and stage 2 reads its key again.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_rd_q <= 1'b0;
+  // Key reads and lane requests are planned a cycle ahead from next-state
+  // logic and leave from flops, to keep the unit's output paths short. The
+  // key answers at the lane inputs one cycle after its read, so stage 2
+  // issues only when last cycle's read was of its slot. We assume that a
+  // planned issue goes ahead. A tweak encryption that takes the lane instead
+  // can cost a second cycle, when the group behind needs another slot and
+  // stage 2 reads its key again.
+  assign load_s2 = advance && s1_valid_q;
+  assign s1_valid_d = advance ? accept : s1_valid_q;
+  assign s2_valid_d = advance ? s1_valid_q : s2_valid_q;
+  assign s1_key_wait_d = accept ? beat_key_wait : s1_q.key_wait;
+  assign s2_key_wait_d = load_s2 ? s1_q.key_wait : (s2_q.key_wait && !s2_poison);
+  assign s2_lane_valid_d = load_s2 ? s1_q.lane_valid : s2_q.lane_valid;
+  assign s2_slot_d = load_s2 ? unit_rec.slot : s2_q.slot;
+
+  // Both compares run beside the load decision, which depends on a port
+  assign s2_key_here_d = km_rd_q && (load_s2 ? (seq_km_slot == unit_rec.slot)
+      : (seq_km_slot == s2_q.slot));
+
+  // A recombined block is only held while its tail waits, and then stage 0
+  // keeps a credit back for it, so a credit is free next cycle exactly when
+  // one is held or returned now
+  assign credit_free_d = (credit_q != '0) || (eg_seq_credit != '0) || cts_seq_credit;
+
+  assign issue_plan_d = s2_valid_d && !wait_d && !gap_d && !recomb_key_fail
+      && (s2_key_here_d || !s2_key_wait_d);
+
+  // Slot of the group in stage 1 next cycle, as its unit state will give it
+  always_comb begin
+    s1_slot_copy_d = 1'b0;
+    if (accept) begin
+      if (beat.group.tq_pop) begin
+        s1_slot_d = entry_head.slot;
+      end else if (!beat.group.chunk_first) begin
+        s1_slot_d = (s1_valid_q && !s1_q.group.idle) ? unit_rec.slot : unit_q.slot;
+      end else if (s1_valid_q && s2_d.write_back && (s1_q.group.ctx == beat.group.ctx)) begin
+        s1_slot_d = unit_rec.slot;
+      end else if (rec_wr_fire
+          && (rec_wr_ctx[CtxIndexW-1:0] == beat.group.ctx[CtxIndexW-1:0])) begin
+        s1_slot_d = rec_wr_data.slot;
+      end else begin
+        s1_slot_d = unit_rec.slot;
+        s1_slot_copy_d = 1'b1;
+      end
     end else begin
-      key_rd_q <= seq_km_rd;
+      if (s1_q.group.tq_pop) begin
+        s1_slot_d = s1_q.entry.slot;
+      end else if (!s1_q.group.chunk_first) begin
+        s1_slot_d = unit_q.slot;
+      end else if (s2_same_ctx && s2_q.write_back) begin
+        s1_slot_d = s2_q.rec.slot;
+      end else if (rec_wr_fire
+          && (rec_wr_ctx[CtxIndexW-1:0] == s1_q.group.ctx[CtxIndexW-1:0])) begin
+        s1_slot_d = rec_wr_data.slot;
+      end else begin
+        s1_slot_d = rec_rd_data.slot;
+      end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (seq_km_rd) begin
-      key_slot_q <= seq_km_slot;
-    end
-  end
-
-  assign s2_key_here = key_rd_q && (key_slot_q == s2_q.slot);
-  assign issue_plan = s2_valid_q && !wait_q && !gap_q && !recomb_fail_q
-      && (s2_key_here || !s2_q.key_need);
 
   // While a tail waits we read its unit's key in every cycle, so that it is
   // there when the recombined block arrives. Only a recombined block that
   // cannot lose the lane lets the read go to stage 2 in its own cycle.
-  assign side_read = wait_q && !(!TweakSlot && recomb_plan);
-  assign s1_read = !side_read && s1_valid_q && !s1_q.group.idle && key_read_raw
-      && (!s2_valid_q || issue_plan) && !recomb_fail_q;
-  assign s2_read = !side_read && !s1_read && s2_valid_q && s2_q.key_need;
-  assign seq_km_rd = side_read || s1_read || s2_read;
-  assign seq_km_slot = side_read ? side_rec_q.slot : (s1_read ? unit_rec.slot : s2_q.slot);
+  assign side_slot_d = tail_issue ? s2_q.rec.slot : side_rec_q.slot;
+  assign side_read_d = wait_d && !(!TweakSlot && recomb_plan_d);
+  assign s1_read_d = !side_read_d && s1_valid_d && s1_key_wait_d
+      && (!s2_valid_d || issue_plan_d) && !recomb_key_fail;
+  assign s2_read_d = !side_read_d && !s1_read_d && s2_valid_d && s2_key_wait_d;
+  assign km_rd_d = side_read_d || s1_read_d || s2_read_d;
+  assign km_from_copy_d = !side_read_d && s1_read_d && s1_slot_copy_d;
+  assign km_slot_d = side_read_d ? side_slot_d : (s1_read_d ? s1_slot_d : s2_slot_d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_plan_q <= 1'b0;
+      lane_valid_q <= '0;
+      km_rd_q <= 1'b0;
+      km_from_copy_q <= 1'b0;
+    end else begin
+      issue_plan_q <= issue_plan_d;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        lane_valid_q[lane] <= (issue_plan_d && s2_lane_valid_d[lane])
+            || ((lane == 0) && recomb_plan_d);
+      end
+      km_rd_q <= km_rd_d;
+      km_from_copy_q <= km_from_copy_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (km_rd_d) begin
+      km_slot_q <= km_slot_d;
+    end
+  end
+
+  assign seq_km_rd = km_rd_q;
+  assign seq_km_slot = km_from_copy_q ? slot_copy_rd : km_slot_q;
 
   // Tail and recombined block
   assign tail_issue = advance && s2_valid_q && s2_q.has_tail;
@@ -600,18 +719,21 @@ module sj_xts_seq
       .issue_tail          (issue_tail),
       .issue_fail          (issue_fail),
       .issue_tweak         (issue_tweak),
-      .issue_block         (issue_block),
+      .issue_tail_block    (s2_q.tail_block),
       .cts_seq_recomb_valid(cts_seq_recomb_valid),
       .seq_cts_recomb_ready(seq_cts_recomb_ready),
       .cts_seq_recomb_block(cts_seq_recomb_block),
       .cts_seq_recomb_fail (cts_seq_recomb_fail),
-      .credit_free         (credit_q != '0),
-      .key_here            (key_rd_q && (key_slot_q == side_rec_q.slot)),
+      .credit_free_d       (credit_free_d),
+      .key_read            (km_rd_q),
+      .key_slot            (seq_km_slot),
       .lane_taken          (lane_taken),
       .km_seq_key          (km_seq_key),
       .wait_q              (wait_q),
-      .gap_q               (gap_q),
-      .recomb_plan         (recomb_plan),
+      .wait_d              (wait_d),
+      .gap_d               (gap_d),
+      .recomb_plan_q       (recomb_plan),
+      .recomb_plan_d       (recomb_plan_d),
       .recomb_take         (recomb_take),
       .recomb_key_fail     (recomb_key_fail),
       .recomb_key_bad      (recomb_key_bad),
@@ -624,9 +746,11 @@ module sj_xts_seq
       .side_tail_q         (side_tail_q)
   );
 
-  // Lane requests, from flops only. In the small build's write direction a
-  // tweak encryption takes lane 0 ahead of us in sj_top, and then nothing of
-  // ours counts as issued. A tail enters as an empty marker.
+  // Lane requests. Each output is a flop, or lane 0's choice between stage 2
+  // and the recombined block under the registered plan. In the small build's
+  // write direction a tweak encryption takes lane 0 ahead of us in sj_top,
+  // and then nothing of ours counts as issued. A tail enters as an empty
+  // marker.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic recomb_here;
 
@@ -635,15 +759,14 @@ module sj_xts_seq
     assign issue_tail[lane] = s2_q.lane_valid[lane] && s2_q.lane[lane].tail;
     assign issue_fail[lane] = s2_q.lane[lane].fail || s2_key_fail;
     assign issue_tweak[lane] = s2_q.lane[lane].tweak;
-    assign issue_block[lane] = s2_q.lane[lane].block;
     assign line_in_valid[lane] = issue_valid[lane] || ((lane == 0) && recomb_take);
     assign line_in_tweak[lane] = ((lane == 0) && recomb_take) ? side_rec_q.tweak
         : s2_q.lane[lane].tweak;
     assign line_in_key_fail[lane] = ((lane == 0) && recomb_take) ? recomb_key_bad : s2_key_fail;
 
     always_comb begin
-      seq_lane_valid[lane] = issue_plan && s2_q.lane_valid[lane];
-      seq_lane_block[lane] = s2_q.lane[lane].tail ? '0 : s2_q.lane[lane].block;
+      seq_lane_valid[lane] = lane_valid_q[lane];
+      seq_lane_block[lane] = s2_q.lane[lane].block;
       seq_lane_key256[lane] = s2_q.key256;
       seq_lane_tag[lane].ctx = s2_q.ctx;
       seq_lane_tag[lane].bytes = s2_q.lane[lane].bytes;
@@ -654,8 +777,7 @@ module sj_xts_seq
       seq_lane_tag[lane].recomb = 1'b0;
       seq_lane_tag[lane].tweak = 1'b0;
       if (recomb_here) begin
-        seq_lane_valid[lane] = 1'b1;
-        seq_lane_block[lane] = recomb_piece_fail ? '0 : recomb_pre_q;
+        seq_lane_block[lane] = recomb_pre_q;
         seq_lane_key256[lane] = side_rec_q.key256;
         seq_lane_tag[lane] = '0;
         seq_lane_tag[lane].ctx = side_ctx_q;
@@ -664,60 +786,23 @@ module sj_xts_seq
         seq_lane_tag[lane].recomb = 1'b1;
       end
     end
-
-    // Tweak and key check delay line beside the lane
-    logic [LaneLatency-1:0] line_valid_q;
-    logic [BlockW-1:0] line_tweak_q[LaneLatency];
-    logic [LaneLatency-1:0] line_key_fail_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        line_valid_q <= '0;
-      end else begin
-        line_valid_q <= {line_valid_q[LaneLatency-2:0], line_in_valid[lane]};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (line_in_valid[lane]) begin
-        line_tweak_q[0] <= line_in_tweak[lane];
-        line_key_fail_q[0] <= line_in_key_fail[lane];
-      end
-      for (int stage = 1; stage < LaneLatency; stage++) begin
-        if (line_valid_q[stage-1]) begin
-          line_tweak_q[stage] <= line_tweak_q[stage-1];
-          line_key_fail_q[stage] <= line_key_fail_q[stage-1];
-        end
-      end
-    end
-
-    assign lane_out_tweak[lane] = line_tweak_q[LaneLatency-1];
-    assign lane_out_key_fail[lane] = line_key_fail_q[LaneLatency-1];
-
-    // Post-XOR. A tail marker picks its bytes up from the side register.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eg_valid_q[lane] <= 1'b0;
-      end else begin
-        eg_valid_q[lane] <= lane_seq_valid[lane] && !lane_seq_tag[lane].tweak;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (lane_seq_valid[lane] && !lane_seq_tag[lane].tweak) begin
-        eg_piece_q[lane].data <= (lane_seq_tag[lane].fail || lane_out_key_fail[lane]) ? '0
-            : (lane_seq_tag[lane].tail ? side_tail_q
-            : (lane_seq_block[lane] ^ lane_out_tweak[lane]));
-        eg_piece_q[lane].bytes <= lane_seq_tag[lane].bytes;
-        eg_piece_q[lane].ctx <= lane_seq_tag[lane].ctx;
-        eg_piece_q[lane].fail <= lane_seq_tag[lane].fail || lane_out_key_fail[lane];
-        eg_piece_q[lane].chunk_last <= lane_seq_tag[lane].chunk_last;
-        eg_piece_q[lane].hold <= lane_seq_tag[lane].hold;
-        eg_piece_q[lane].tail <= lane_seq_tag[lane].tail;
-        eg_piece_q[lane].recomb <= lane_seq_tag[lane].recomb;
-      end
-    end
   end
+
+  sj_seq_exit #(
+      .Lanes(Lanes)
+  ) u_exit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .line_in_valid   (line_in_valid),
+      .line_in_tweak   (line_in_tweak),
+      .line_in_key_fail(line_in_key_fail),
+      .lane_seq_valid  (lane_seq_valid),
+      .lane_seq_block  (lane_seq_block),
+      .lane_seq_tag    (lane_seq_tag),
+      .side_tail_q     (side_tail_q),
+      .eg_valid_q      (eg_valid_q),
+      .eg_piece_q      (eg_piece_q)
+  );
 
   assign seq_cts_valid = eg_valid_q;
   assign seq_cts_piece = eg_piece_q;

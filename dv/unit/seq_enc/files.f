@@ -11,6 +11,7 @@ rtl/aes/sj_aes_enc_round.sv
 rtl/aes/sj_aes_dec_round.sv
 rtl/aes/sj_aes_lane.sv
 rtl/seq/sj_seq_steal.sv
+rtl/seq/sj_seq_exit.sv
 rtl/seq/sj_xts_seq.sv
 rtl/seq/sj_lane_feed.sv
 rtl/chk/sj_xts_seq_chk.sv
