@@ -229,6 +229,8 @@ bind sj_xts_seq sj_xts_seq_chk #(
 ) u_xts_seq_chk (
     .take_group    (beat.group),
     .recomb_held   (u_steal.recomb_held_q),
+    .recomb_plan   (u_steal.recomb_plan_q),
+    .recomb_piece_fail(u_steal.recomb_cts_fail_q),
     .issue_key_need(s2_q.key_need),
     .issue_key_wait(s2_q.key_wait),
     .rec_rd_slot   (rec_rd_data.slot),

@@ -36,14 +36,13 @@ module sj_seq_steal
     output logic              wait_q,
     output logic              wait_d,
     output logic              gap_d,
-    output logic              recomb_plan_q,
     output logic              recomb_plan_d,
     output logic              recomb_take,
     output logic              recomb_key_fail,
     output logic              recomb_key_bad,
-    output logic              recomb_piece_fail,
     output logic              recomb_fail_q,
-    output logic [BlockW-1:0] recomb_pre_q,
+    output logic [BlockW-1:0] recomb_pre_d,
+    output logic              recomb_piece_fail_d,
 
     // Side register
     output logic       [  CtxW-1:0] side_ctx_q,
@@ -54,8 +53,10 @@ module sj_seq_steal
 
   logic recomb_held_q;
   logic recomb_held_d;
+  logic recomb_plan_q;
   logic recomb_acked_q;
   logic recomb_cts_fail_q;
+  logic [BlockW-1:0] recomb_pre_q;
   logic recomb_in;
   logic unused_key;
 
@@ -88,9 +89,13 @@ module sj_seq_steal
   assign seq_cts_recomb_ready = recomb_held_q && !recomb_acked_q;
 
   // A failed pair enters as a zero block
+  assign recomb_pre_d = !recomb_in ? recomb_pre_q
+      : (cts_seq_recomb_fail ? '0 : (cts_seq_recomb_block ^ side_rec_q.tweak));
+  assign recomb_piece_fail_d = recomb_in ? cts_seq_recomb_fail : recomb_cts_fail_q;
+
   always_ff @(posedge clk) begin
     if (recomb_in) begin
-      recomb_pre_q <= cts_seq_recomb_fail ? '0 : (cts_seq_recomb_block ^ side_rec_q.tweak);
+      recomb_pre_q <= recomb_pre_d;
       recomb_cts_fail_q <= cts_seq_recomb_fail;
     end
   end
@@ -103,7 +108,6 @@ module sj_seq_steal
   assign recomb_plan_d = recomb_held_d && key_read && (key_slot == side_rec_q.slot)
       && credit_free_d;
   assign recomb_take = recomb_plan_q && !lane_taken;
-  assign recomb_piece_fail = recomb_cts_fail_q;
   assign recomb_key_bad = !km_seq_key.valid || km_seq_key.closing
       || (km_seq_key.gen != side_rec_q.gen) || (km_seq_key.key256 != side_rec_q.key256);
   assign recomb_key_fail = recomb_take && !recomb_cts_fail_q && recomb_key_bad;

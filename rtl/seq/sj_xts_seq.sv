@@ -129,6 +129,12 @@ module sj_xts_seq
     tweak_rec_t              rec;
   } stage2_t;
 
+  typedef struct packed {
+    logic [BlockW-1:0] block;
+    logic              key256;
+    lane_tag_t         tag;
+  } lane_req_t;
+
   logic live_q;
   logic advance;
   logic accept;
@@ -151,6 +157,7 @@ module sj_xts_seq
   logic s2_valid_q;
   stage2_t s2_q;
   stage2_t s2_d;
+  stage2_t s2_next;
 
   tweak_rec_t unit_q;
   tweak_rec_t rec_rd_data;
@@ -193,6 +200,8 @@ module sj_xts_seq
   logic lane_taken;
   logic issue_plan_q;
   logic [Lanes-1:0] lane_valid_q;
+  lane_req_t lane0_req_d;
+  lane_req_t lane0_req_q;
   logic km_rd_q;
   logic km_from_copy_q;
   logic [SlotW-1:0] km_slot_q;
@@ -237,12 +246,11 @@ module sj_xts_seq
   logic tail_issue;
   logic wait_q;
   logic recomb_fail_q;
-  logic recomb_plan;
   logic recomb_take;
   logic recomb_key_fail;
   logic recomb_key_bad;
-  logic recomb_piece_fail;
-  logic [BlockW-1:0] recomb_pre_q;
+  logic [BlockW-1:0] recomb_pre_d;
+  logic recomb_piece_fail_d;
   logic [CtxW-1:0] side_ctx_q;
   tweak_rec_t side_rec_q;
   logic unused_side_rec;
@@ -589,18 +597,25 @@ module sj_xts_seq
   // failed is failed where it waits
   assign s2_poison = recomb_fail_q && s2_valid_q && !s2_q.idle && (s2_q.ctx == side_ctx_q);
 
-  always_ff @(posedge clk) begin
-    if (advance && s1_valid_q) begin
-      s2_q <= s2_d;
+  always_comb begin
+    s2_next = s2_q;
+    if (load_s2) begin
+      s2_next = s2_d;
     end else if (s2_poison) begin
-      s2_q.key_need <= 1'b0;
-      s2_q.key_wait <= 1'b0;
-      s2_q.report <= 1'b0;
-      s2_q.rec.failed <= 1'b1;
+      s2_next.key_need = 1'b0;
+      s2_next.key_wait = 1'b0;
+      s2_next.report = 1'b0;
+      s2_next.rec.failed = 1'b1;
       for (int lane = 0; lane < Lanes; lane++) begin
-        s2_q.lane[lane].fail  <= 1'b1;
-        s2_q.lane[lane].block <= '0;
+        s2_next.lane[lane].fail  = 1'b1;
+        s2_next.lane[lane].block = '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s2 || s2_poison) begin
+      s2_q <= s2_next;
     end
   end
 
@@ -615,9 +630,9 @@ module sj_xts_seq
   assign s1_valid_d = advance ? accept : s1_valid_q;
   assign s2_valid_d = advance ? s1_valid_q : s2_valid_q;
   assign s1_key_wait_d = accept ? beat_key_wait : s1_q.key_wait;
-  assign s2_key_wait_d = load_s2 ? s1_q.key_wait : (s2_q.key_wait && !s2_poison);
-  assign s2_lane_valid_d = load_s2 ? s1_q.lane_valid : s2_q.lane_valid;
-  assign s2_slot_d = load_s2 ? unit_rec.slot : s2_q.slot;
+  assign s2_key_wait_d = s2_next.key_wait;
+  assign s2_lane_valid_d = s2_next.lane_valid;
+  assign s2_slot_d = s2_next.slot;
 
   // Both compares run beside the load decision, which depends on a port
   assign s2_key_here_d = km_rd_q && (load_s2 ? (seq_km_slot == unit_rec.slot)
@@ -699,6 +714,36 @@ module sj_xts_seq
     end
   end
 
+  // Lane 0 request register. Lane 0 chooses between stage 2 and the
+  // recombined block, so it gets a copy of its request of its own, loaded
+  // with next cycle's choice, to keep that select off the output ports.
+  always_comb begin
+    lane0_req_d.block = s2_next.lane[0].block;
+    lane0_req_d.key256 = s2_next.key256;
+    lane0_req_d.tag = '0;
+    lane0_req_d.tag.ctx = s2_next.ctx;
+    lane0_req_d.tag.bytes = s2_next.lane[0].bytes;
+    lane0_req_d.tag.fail = s2_next.lane[0].fail;
+    lane0_req_d.tag.chunk_last = s2_next.lane[0].chunk_last;
+    lane0_req_d.tag.hold = s2_next.lane[0].hold;
+    lane0_req_d.tag.tail = s2_next.lane[0].tail;
+    if (recomb_plan_d) begin
+      lane0_req_d.block = recomb_pre_d;
+      lane0_req_d.key256 = side_rec_q.key256;
+      lane0_req_d.tag.ctx = side_ctx_q;
+      lane0_req_d.tag.bytes = FullBytes;
+      lane0_req_d.tag.fail = recomb_piece_fail_d;
+      lane0_req_d.tag.chunk_last = 1'b0;
+      lane0_req_d.tag.hold = 1'b0;
+      lane0_req_d.tag.tail = 1'b0;
+      lane0_req_d.tag.recomb = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane0_req_q <= lane0_req_d;
+  end
+
   assign seq_km_rd = km_rd_q;
   assign seq_km_slot = km_from_copy_q ? slot_copy_rd : km_slot_q;
 
@@ -732,29 +777,23 @@ module sj_xts_seq
       .wait_q              (wait_q),
       .wait_d              (wait_d),
       .gap_d               (gap_d),
-      .recomb_plan_q       (recomb_plan),
       .recomb_plan_d       (recomb_plan_d),
       .recomb_take         (recomb_take),
       .recomb_key_fail     (recomb_key_fail),
       .recomb_key_bad      (recomb_key_bad),
-      .recomb_piece_fail   (recomb_piece_fail),
       .recomb_fail_q       (recomb_fail_q),
-      .recomb_pre_q        (recomb_pre_q),
+      .recomb_pre_d        (recomb_pre_d),
+      .recomb_piece_fail_d (recomb_piece_fail_d),
       .side_ctx_q          (side_ctx_q),
       .side_rec_q          (side_rec_q),
       .side_fail_rec       (side_fail_rec),
       .side_tail_q         (side_tail_q)
   );
 
-  // Lane requests. Each output is a flop, or lane 0's choice between stage 2
-  // and the recombined block under the registered plan. In the small build's
-  // write direction a tweak encryption takes lane 0 ahead of us in sj_top,
-  // and then nothing of ours counts as issued. A tail enters as an empty
-  // marker.
+  // Lane requests, all from flops. In the small build's write direction a
+  // tweak encryption takes lane 0 ahead of us in sj_top, and then nothing of
+  // ours counts as issued. A tail enters as an empty marker.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic recomb_here;
-
-    assign recomb_here = (lane == 0) && recomb_plan;
     assign issue_valid[lane] = advance && s2_valid_q && s2_q.lane_valid[lane];
     assign issue_tail[lane] = s2_q.lane_valid[lane] && s2_q.lane[lane].tail;
     assign issue_fail[lane] = s2_q.lane[lane].fail || s2_key_fail;
@@ -764,26 +803,23 @@ module sj_xts_seq
         : s2_q.lane[lane].tweak;
     assign line_in_key_fail[lane] = ((lane == 0) && recomb_take) ? recomb_key_bad : s2_key_fail;
 
-    always_comb begin
-      seq_lane_valid[lane] = lane_valid_q[lane];
-      seq_lane_block[lane] = s2_q.lane[lane].block;
-      seq_lane_key256[lane] = s2_q.key256;
-      seq_lane_tag[lane].ctx = s2_q.ctx;
-      seq_lane_tag[lane].bytes = s2_q.lane[lane].bytes;
-      seq_lane_tag[lane].fail = s2_q.lane[lane].fail;
-      seq_lane_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
-      seq_lane_tag[lane].hold = s2_q.lane[lane].hold;
-      seq_lane_tag[lane].tail = s2_q.lane[lane].tail;
-      seq_lane_tag[lane].recomb = 1'b0;
-      seq_lane_tag[lane].tweak = 1'b0;
-      if (recomb_here) begin
-        seq_lane_block[lane] = recomb_pre_q;
-        seq_lane_key256[lane] = side_rec_q.key256;
+    assign seq_lane_valid[lane] = lane_valid_q[lane];
+
+    if (lane == 0) begin : g_first
+      assign seq_lane_block[lane] = lane0_req_q.block;
+      assign seq_lane_key256[lane] = lane0_req_q.key256;
+      assign seq_lane_tag[lane] = lane0_req_q.tag;
+    end else begin : g_other
+      always_comb begin
+        seq_lane_block[lane] = s2_q.lane[lane].block;
+        seq_lane_key256[lane] = s2_q.key256;
         seq_lane_tag[lane] = '0;
-        seq_lane_tag[lane].ctx = side_ctx_q;
-        seq_lane_tag[lane].bytes = FullBytes;
-        seq_lane_tag[lane].fail = recomb_piece_fail;
-        seq_lane_tag[lane].recomb = 1'b1;
+        seq_lane_tag[lane].ctx = s2_q.ctx;
+        seq_lane_tag[lane].bytes = s2_q.lane[lane].bytes;
+        seq_lane_tag[lane].fail = s2_q.lane[lane].fail;
+        seq_lane_tag[lane].chunk_last = s2_q.lane[lane].chunk_last;
+        seq_lane_tag[lane].hold = s2_q.lane[lane].hold;
+        seq_lane_tag[lane].tail = s2_q.lane[lane].tail;
       end
     end
   end

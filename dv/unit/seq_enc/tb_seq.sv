@@ -191,7 +191,7 @@ module tb_seq
     localparam bit TweakSlot = (dut == 0) && !Decrypt;
 
     assign group_take[dut]  = u_seq.accept;
-    assign recomb_plan[dut] = u_seq.recomb_plan;
+    assign recomb_plan[dut] = u_seq.u_steal.recomb_plan_q;
     assign recomb_take[dut] = u_seq.recomb_take;
 
     sj_xts_seq #(
