@@ -579,16 +579,19 @@ taken from its skid in cycle ``t`` leaves on ``seq_cts`` in cycle ``t+31``.
 
 Stage 2 issues only when last cycle's key read was of its own slot. We
 assume that a planned issue goes ahead, so stage 1 reads its key while stage
-2 issues. The key read, the lane valids and the choice between stage 2 and
-the recombined block are all worked out a cycle early from the next state of
-the pipeline and registered, so each output port of the unit leaves a flop
-through at most a 2:1 multiplexer. The slot that a chunk's first group reads
-comes from a flop copy of the records' slot fields (``NumCtx`` entries of
+2 issues. The key read, the lane valids and lane 0's choice between stage 2
+and the recombined block are worked out a cycle early from the next state of
+the pipeline and registered. Lane 0 has a request register of its own for
+this, and the other lanes take their request straight from stage 2. Every
+output port of the unit therefore leaves a flop, except the key slot, which
+passes one 2:1 multiplexer. The slot that a chunk's first group reads comes
+from a flop copy of the records' slot fields (``NumCtx`` entries of
 ``SlotW`` bits, written with every record write), because the record RAM
 answers too late for the port. The read leaves out the record's failed bit,
-the scope check and the key check, which are known too late. A unit that has
-failed on one of them may therefore still read its key and wait one cycle
-for it, but it never uses it. In the small build's write direction a
+the scope check and the key check, which are also known too late. A unit
+that has failed on one of them may therefore still read its key, and wait a
+cycle for it when the read was lost, but its pieces leave as zeros as
+before. In the small build's write direction a
 tweak encryption can take lane 0 in a cycle we planned to issue. The group
 then waits, and when the group behind it has another slot it reads its own
 key again, so one tweak request can delay the pipeline by two cycles. The
@@ -614,7 +617,8 @@ context, set the failed bit of the running state when that state is still
 its I/O's, and fail a group of its context that waits in stage 2. Later
 groups of the I/O then find the failure through the usual record and
 running-state paths. The side register and the recombined block sit in their
-own module, ``sj_seq_steal``, inside ``sj_xts_seq``.
+own module, ``sj_seq_steal``, inside ``sj_xts_seq``, and so do the delay
+lines and the post-XOR (``sj_seq_exit``).
 
 AES lanes
 ~~~~~~~~~

@@ -147,16 +147,32 @@ module sj_xts_seq_chk
   ) == issue_slot));
 
   // Plans made a cycle ahead agree with the state they were made for
+  logic last_read_q;
+  logic [SlotW-1:0] last_slot_q;
+  logic last_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read_q <= 1'b0;
+      last_take_q <= 1'b0;
+    end else begin
+      last_read_q <= seq_km_rd;
+      last_take_q <= recomb_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_slot_q <= seq_km_slot;
+  end
+
   issue_plan_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_plan_q == (s2_valid_q && !wait_q && !recomb_fail_q
-        && !((Lanes == 1) && $past(recomb_take))
-        && (($past(seq_km_rd) && ($past(seq_km_slot) == issue_slot)) || !issue_key_wait)));
+    issue_plan_q == (s2_valid_q && !wait_q && !recomb_fail_q && !((Lanes == 1) && last_take_q)
+        && ((last_read_q && (last_slot_q == issue_slot)) || !issue_key_wait)));
 
   recomb_plan_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recomb_plan == (recomb_held && (credit_q != '0)
-        && $past(seq_km_rd) && ($past(seq_km_slot) == recomb_slot)));
+    recomb_plan == (recomb_held && (credit_q != '0) && last_read_q && (last_slot_q == recomb_slot)));
 
   key_need_waits :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && issue_key_need |-> issue_key_wait);
@@ -227,17 +243,17 @@ bind sj_xts_seq sj_xts_seq_chk #(
     .Lanes    (Lanes),
     .TweakSlot(TweakSlot)
 ) u_xts_seq_chk (
-    .take_group    (beat.group),
-    .recomb_held   (u_steal.recomb_held_q),
-    .recomb_plan   (u_steal.recomb_plan_q),
+    .take_group       (beat.group),
+    .recomb_held      (u_steal.recomb_held_q),
+    .recomb_plan      (u_steal.recomb_plan_q),
     .recomb_piece_fail(u_steal.recomb_cts_fail_q),
-    .issue_key_need(s2_q.key_need),
-    .issue_key_wait(s2_q.key_wait),
-    .rec_rd_slot   (rec_rd_data.slot),
-    .issue_slot    (s2_q.slot),
-    .recomb_slot   (side_rec_q.slot),
-    .lane_in_valid (seq_lane_valid),
-    .lane_in_block (seq_lane_block),
-    .lane_in_tag   (seq_lane_tag),
+    .issue_key_need   (s2_q.key_need),
+    .issue_key_wait   (s2_q.key_wait),
+    .rec_rd_slot      (rec_rd_data.slot),
+    .issue_slot       (s2_q.slot),
+    .recomb_slot      (side_rec_q.slot),
+    .lane_in_valid    (seq_lane_valid),
+    .lane_in_block    (seq_lane_block),
+    .lane_in_tag      (seq_lane_tag),
     .*
 );

@@ -13,13 +13,13 @@ module sj_seq_steal
     input logic rst_n,
 
     // Tail issue from stage 2
-    input logic                               tail_issue,
-    input logic       [ CtxW-1:0]             issue_ctx,
-    input tweak_rec_t                         issue_rec,
-    input logic       [Lanes-1:0]             issue_tail,
-    input logic       [Lanes-1:0]             issue_fail,
-    input logic       [Lanes-1:0][BlockW-1:0] issue_tweak,
-    input logic       [     BlockW-1:0]       issue_tail_block,
+    input logic                                tail_issue,
+    input logic       [  CtxW-1:0]             issue_ctx,
+    input tweak_rec_t                          issue_rec,
+    input logic       [ Lanes-1:0]             issue_tail,
+    input logic       [ Lanes-1:0]             issue_fail,
+    input logic       [ Lanes-1:0][BlockW-1:0] issue_tweak,
+    input logic       [BlockW-1:0]             issue_tail_block,
 
     // Recombined block from the stealing unit
     input  logic                  cts_seq_recomb_valid,
