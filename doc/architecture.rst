@@ -582,8 +582,8 @@ assume that a planned issue goes ahead, so stage 1 reads its key while stage
 2 issues. The key read, the lane valids and lane 0's choice between stage 2
 and the recombined block are worked out a cycle early from the next state of
 the pipeline and registered. Lane 0 has a request register of its own for
-this, and the other lanes take their request straight from stage 2. Every
-output port of the unit therefore leaves a flop, except the key slot, which
+this, and the other lanes take their request straight from stage 2. The lane
+requests and the key read therefore leave flops, except the key slot, which
 passes one 2:1 multiplexer. The slot that a chunk's first group reads comes
 from a flop copy of the records' slot fields (``NumCtx`` entries of
 ``SlotW`` bits, written with every record write), because the record RAM
@@ -591,15 +591,15 @@ answers too late for the port. The read leaves out the record's failed bit,
 the scope check and the key check, which are also known too late. A unit
 that has failed on one of them may therefore still read its key, and wait a
 cycle for it when the read was lost, but its pieces leave as zeros as
-before. In the small build's write direction a
-tweak encryption can take lane 0 in a cycle we planned to issue. The group
-then waits, and when the group behind it has another slot it reads its own
-key again, so one tweak request can delay the pipeline by two cycles. The
-key check (valid, not closing, generation and key size) sees the response in
-the issue cycle. Its result rides the 28-stage delay line beside each lane
-with the tweak and is applied at the post-XOR, where a failed piece leaves as
-zeros. The key manager already zeroes the key word of a slot that is not
-valid or is closing.
+before. In the small build's write direction a tweak encryption can take
+lane 0 in a cycle we planned to issue. The group then waits, and when the
+group behind it has another slot it reads its own key again, so one tweak
+request can delay the pipeline by two cycles. The key check (valid, not
+closing, generation and key size) sees the response in the issue cycle. Its
+result rides the 28-stage delay line beside each lane with the tweak and is
+applied at the post-XOR, where a failed piece leaves as zeros. The key
+manager already zeroes the key word of a slot that is not valid or is
+closing.
 
 A tail enters its lane as a marker with a zero block and needs no key of its
 own. When it issues, a side register keeps its bytes, its tweak, its context
