@@ -1,9 +1,9 @@
 // Ciphertext-stealing side of the XTS sequencer. When stage 2 issues a unit's
-// tail we keep its bytes, context and unit record in one side register, and
-// the recombined block that comes back for it waits in a register of its own
-// until its key is at the lane inputs and a credit is free. The plan to issue
-// it is made a cycle ahead and registered. A key failure on it is held for one
-// cycle so that the sequencer can write it into the record.
+// tail we keep its bytes, context and unit record in one side register. The
+// recombined block that comes back for it waits in a register of its own, and
+// is planned into lane 0 in the cycle after a read of its key when a credit
+// is free. A key failure on it is held for one cycle so that the sequencer
+// can write it into the record.
 module sj_seq_steal
   import sj_pkg::*;
 #(
