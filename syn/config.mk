@@ -100,11 +100,14 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # the 100 ps minimum input delay. The resizer stops at a fifth of the
 # instance count, which such a unit can exceed, so for these units we run
 # the repair after clock tree synthesis ourselves with a higher cap. The
-# small ingress unit also gets a 15 ps hold margin, because routing took
-# 6.8 ps of hold from its carry RAM write data at the fast corner.
+# ingress unit also gets a 15 ps hold margin, because routing took 6.8 ps
+# (small) and 4.6 ps (large) of hold from its carry RAM write data at the
+# fast corner.
 SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_small = 40
+SJ_HOLD_BUFFERS_sj_ingress_large = 40
 SJ_HOLD_MARGIN_sj_ingress_small = 15
+SJ_HOLD_MARGIN_sj_ingress_large = 15
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
