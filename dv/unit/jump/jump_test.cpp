@@ -14,6 +14,7 @@
 
 #include "Vsj_jump_tb.h"
 #include "verilated.h"
+#include "sj_unit_fail.h"
 
 namespace {
 
@@ -30,17 +31,9 @@ constexpr uint32_t kXtsSmallJ = 1023;
 
 using Block = std::array<uint8_t, 16>;
 
-[[noreturn]] void fail(const char* format, ...) {
-  std::va_list args;
-  va_start(args, format);
-  std::printf("FAIL jump: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-  std::exit(1);
-}
+using sj_unit::fail;
+using sj_unit::ull;
 
-unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
 // 128-bit field element, bit n is the coefficient of x^n
 struct U128 {
@@ -470,6 +463,7 @@ uint32_t random_sparse_block(Bench& bench) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  sj_unit::unit_name = "jump";
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   uint64_t seed = 0x6a756d70;

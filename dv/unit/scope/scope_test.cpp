@@ -13,6 +13,7 @@
 #include "Vsj_scope_tb.h"
 #include "scope_model.h"
 #include "verilated.h"
+#include "sj_unit_fail.h"
 
 namespace {
 
@@ -32,15 +33,8 @@ const char* commit_name(int result) {
   return (result >= 0 && result < 8) ? names[result] : "?";
 }
 
-[[noreturn]] void fail(const char* format, ...) {
-  std::va_list args;
-  va_start(args, format);
-  std::printf("FAIL scope: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-  std::exit(1);
-}
+using sj_unit::fail;
+using sj_unit::ull;
 
 // Pointers to one instance's flattened ports
 struct Port {
@@ -461,8 +455,6 @@ class Bench {
   }
 
  private:
-  static unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
-
   void write_stage(const Stage& s) {
     *port_.stage_rotate = s.rotate;
     *port_.stage_limit44 = s.limit44;
@@ -832,6 +824,7 @@ void test_reset_in_traffic(Sim& sim, Bench& small, Bench& large) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  sj_unit::unit_name = "scope";
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);

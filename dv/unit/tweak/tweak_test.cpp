@@ -15,6 +15,7 @@
 #include "../scope/scope_model.h"
 #include "Vsj_tweak_tb.h"
 #include "verilated.h"
+#include "sj_unit_fail.h"
 
 namespace {
 
@@ -53,17 +54,9 @@ constexpr uint32_t kXtsMaxBlock = 255;
 constexpr uint64_t kCycleLimit = 600000;
 constexpr uint64_t kStallLimit = 2000;
 
-[[noreturn]] void fail(const char* format, ...) {
-  std::va_list args;
-  va_start(args, format);
-  std::printf("FAIL tweak: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-  std::exit(1);
-}
+using sj_unit::fail;
+using sj_unit::ull;
 
-unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
 // Bit fields of a wide port, bit 0 of word 0 first
 uint64_t get_bits(const EData* words, int lsb, int width) {
@@ -1072,6 +1065,7 @@ void test_reset_in_traffic(Bench& b) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  sj_unit::unit_name = "tweak";
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
