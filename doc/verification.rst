@@ -720,14 +720,15 @@ point counts once over every instance and both builds.
 The target fails when a test fails, when lines or branches over ``rtl/`` fall
 below 90%, when a cover property is never hit, or when a test writes no data.
 Points that no test can reach are listed in ``dv/coverage_waivers.txt`` with
-their reasons: state-case default arms that no encoding reaches, the alpha
-table's default arm, an elaboration-time function of the scope resolver, and
+their reasons: state-case default arms that no encoding reaches, an
+elaboration-time function of the scope resolver, and
 the cover point of a full tweak queue.
 
-In the last ``.ci/run`` on a clean clone, 105 tests passed (16 unit, 89
-top-level), and with the waivers as they now stand its coverage data gives
-625 of 627 lines (99.7%) and 868 of 868 branches (100%) over ``rtl/``, with
-11 points waived, and 139 of the 140 cover properties hit with the full
-tweak queue waived. The two lines left are
+In the last ``.ci/run`` on a clean clone, 107 tests passed (16 unit, 91
+top-level), with 646 of 648 lines (99.7%) and 926 of 926 branches (100%)
+over ``rtl/``, 10 points waived, and 139 of the 140 cover properties hit
+with the full tweak queue waived. The run also reported the waiver of the
+alpha table's default arm as stale, because that line is now hit, and the
+waiver was removed afterwards. The two lines left are
 in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
 large build) were measured on an earlier RTL and are not repeated here.
