@@ -115,7 +115,7 @@ registered row select steering the read data.
 
 For example, the sequencer's tweak record in the large build (256 words by
 175 bits) becomes two rows of three ``fakeregfile_128x64``. The large build
-holds 94 macros and the small build 48.
+holds 97 macros and the small build 51.
 
 The macro models in ``syn/models/`` are our own. A register-file read of the
 word written in the same cycle returns the old word, as the behavioural
@@ -136,240 +136,9 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-The table gives an earlier run of both builds, with slacks in picoseconds at
-the slow corner. "From flop" is the worst path that starts at a flop or a
-macro, and "worst" also counts paths from input ports. ``g_dir[0]`` is the
-encrypt direction and ``g_dir[1]`` the decrypt direction. The stealing unit
-is not kept as a module of its own, so its cells count in ``sj_top``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Cells, large
-     - From flop, large (ps)
-     - Worst, large (ps)
-     - Cells, small
-     - From flop, small (ps)
-     - Worst, small (ps)
-   * - ``g_dir[1].u_seq.g_lane[0].g_dec.u_lane``
-     - 137,360
-     - 99
-     - 99
-     - 132,065
-     - 91
-     - 91
-   * - ``g_dir[1].u_seq.g_lane[1].g_dec.u_lane``
-     - 134,757
-     - 67
-     - 67
-     - n/a
-     - n/a
-     - n/a
-   * - ``g_dir[0].u_seq.g_lane[1].g_enc.u_lane``
-     - 125,777
-     - 198
-     - 198
-     - n/a
-     - n/a
-     - n/a
-   * - ``g_dir[0].u_seq.g_lane[0].g_enc.u_lane``
-     - 125,776
-     - 146
-     - 146
-     - 123,588
-     - 109
-     - 109
-   * - ``u_tweak_gen.g_tweak_lane.u_tweak_lane``
-     - 121,351
-     - 661
-     - 661
-     - n/a
-     - n/a
-     - n/a
-   * - ``u_scope``
-     - 76,778
-     - 517
-     - 517
-     - 25,870
-     - 540
-     - 540
-   * - ``u_tweak_gen``
-     - 50,592
-     - 927
-     - 927
-     - 50,250
-     - 894
-     - 894
-   * - ``u_keymgr``
-     - 46,206
-     - 754
-     - 690
-     - 6,609
-     - 895
-     - 639
-   * - ``g_dir[1].u_seq``
-     - 40,528
-     - 724
-     - 724
-     - 24,407
-     - 755
-     - 755
-   * - ``g_dir[0].u_seq``
-     - 40,202
-     - 721
-     - 721
-     - 24,518
-     - 785
-     - 785
-   * - ``u_regs``
-     - 31,584
-     - 657
-     - 499
-     - 12,567
-     - 710
-     - 542
-   * - ``u_ctx``
-     - 29,062
-     - 630
-     - 630
-     - 24,066
-     - 509
-     - 509
-   * - ``g_dir[0].u_ingress``
-     - 19,051
-     - 787
-     - 208
-     - 11,529
-     - 831
-     - 348
-   * - ``g_dir[1].u_ingress``
-     - 18,516
-     - 741
-     - 195
-     - 11,663
-     - 888
-     - 327
-   * - ``u_keymgr.u_unwrap``
-     - 17,297
-     - 573
-     - 280
-     - 17,297
-     - 603
-     - 269
-   * - ``sj_top``
-     - 12,518
-     - 576
-     - 576
-     - 8,904
-     - 576
-     - 576
-   * - ``u_keymgr.u_port_enc``
-     - 11,573
-     - 366
-     - 366
-     - 1,693
-     - 549
-     - 549
-   * - ``u_keymgr.u_port_dec``
-     - 11,573
-     - 361
-     - 361
-     - 1,693
-     - 599
-     - 599
-   * - ``u_keymgr.u_port_twk``
-     - 11,573
-     - 425
-     - 425
-     - 1,693
-     - 719
-     - 719
-   * - ``g_dir[1].u_egress.u_buf``
-     - 10,863
-     - 677
-     - 677
-     - 3,318
-     - 1021
-     - 1021
-   * - ``g_dir[0].u_egress.u_buf``
-     - 10,863
-     - 666
-     - 666
-     - 3,318
-     - 1021
-     - 1021
-   * - ``u_ctx.u_intake``
-     - 9,166
-     - 786
-     - 512
-     - 5,481
-     - 667
-     - 472
-   * - ``g_dir[1].u_egress.u_pack``
-     - 7,948
-     - 815
-     - 815
-     - 3,008
-     - 1074
-     - 1074
-   * - ``g_dir[0].u_egress.u_pack``
-     - 7,920
-     - 824
-     - 824
-     - 3,008
-     - 1074
-     - 1074
-   * - ``g_dir[1].u_egress``
-     - 4,836
-     - 889
-     - 585
-     - 3,392
-     - 978
-     - 562
-   * - ``g_dir[0].u_egress``
-     - 4,825
-     - 876
-     - 585
-     - 3,406
-     - 978
-     - 562
-   * - ``total``
-     - 1,118,495
-     - n/a
-     - n/a
-     - 503,343
-     - n/a
-     - n/a
-
-Both builds meet 1739 ps with every path, port paths included, and leave no
-memory over 4,096 bits. The large build's worst slack is +67 ps (a decrypt
-lane, 33 levels from the key read port into round 1), the small build's
-+91 ps (the decrypt lane, 33 levels), and the total negative slack is 0 in
-both. The large build is 1,118,495 cells and 171,063 um2 with 94 macros,
-the small build 503,343 cells and 79,259 um2 with 48 macros. These figures
-come from ``syn/synth.tcl`` and ``syn/sta.tcl``, the scripts of
-``make synth``, run for the two builds side by side (2.5 hours for the
-large build, 1.5 for the small, on a shared machine).
-
-The runs read the RTL of the planner's header skid and segment queue
-(review finding DR20), before the planner's segment builder and stealing
-count moved into ``sj_planner_seg`` and ``sj_planner_count``. That move
-changed no logic: eqy proved the planner before and after it equivalent
-for 64 and 256 contexts in both directions, and ``make elab`` counts the
-same cells and flops for ``sj_top`` before and after.
-
-The small build was synthesized again after that split, with the same
-scripts, and gave the same worst slack of +91 ps (TNS 0) with 503,645
-cells, 79,293 um2 and 48 macros. The table above keeps the instance names
-of that hierarchy.
-
-On the present RTL, after the AES lanes, the large build's tweak lane and
-the alpha jump moved into ``sj_top``, the S-boxes started sharing
-``sj_aes_field_inv`` and every unit lost its port-to-port paths, both
-builds were synthesized again with the same scripts, one after the other
-on the shared machine. Both meet 1739 ps with every path and leave no
-memory over 4,096 bits.
+Both builds of the present RTL meet 1739 ps with every path, port paths
+included, and leave no memory over 4,096 bits. The two runs went side by
+side on the shared machine, with layouts running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -384,28 +153,258 @@ memory over 4,096 bits.
      - Macros
      - Yosys run time
    * - small
-     - +236
-     - sequencer flop into round 1 of the decrypt lane, 30 levels
-     - +236
+     - +319
+     - ``enc_in_tuser_bytes`` into the encrypt ingress, 12 levels
+     - +485 (tweak generator flop into round 1 of the encrypt lane, 27 levels)
      - 0
-     - 514,593
-     - 80,662
-     - 48
-     - 28 min
+     - 516,121
+     - 81,341
+     - 51
+     - 18 min
    * - large
      - +195
      - ``dec_in_tuser_bytes`` into the decrypt ingress, 14 levels
-     - +201 (sequencer flop into round 1 of a decrypt lane, 31 levels)
+     - +300 (key manager flop to a key RAM's write address, 12 levels)
      - 0
-     - 1,118,763
-     - 171,350
-     - 94
-     - 70 min
+     - 1,133,590
+     - 174,083
+     - 97
+     - 44 min
 
-The key word now reaches the lanes straight from the key manager's RAM,
-which took the key read port out of the worst path. The small run is the
-netlist of the netlist test below. The per-instance table above is from the
-earlier runs and was not redone.
+The small run's netlist is the one of the netlist test below. The next
+table gives each kept instance of both runs with its own cells (without the
+modules kept below it) and the worst setup slack of the paths that end in
+it, in picoseconds. "From flop" counts only paths that start at a flop or a
+macro, and "worst" also counts paths from input ports. ``g_dir[0]`` is the
+encrypt direction and ``g_dir[1]`` the decrypt direction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells, large
+     - From flop, large (ps)
+     - Worst, large (ps)
+     - Cells, small
+     - From flop, small (ps)
+     - Worst, small (ps)
+   * - ``g_dir[1].g_lane[0].u_lane``
+     - 132,756
+     - +391
+     - +391
+     - 132,756
+     - +497
+     - +497
+   * - ``g_dir[1].g_lane[1].u_lane``
+     - 132,413
+     - +393
+     - +393
+     - n/a
+     - n/a
+     - n/a
+   * - ``g_dir[0].g_lane[1].u_lane``
+     - 127,368
+     - +437
+     - +437
+     - n/a
+     - n/a
+     - n/a
+   * - ``g_dir[0].g_lane[0].u_lane``
+     - 125,438
+     - +433
+     - +433
+     - 125,438
+     - +485
+     - +485
+   * - ``g_tweak_lane.u_tweak_lane``
+     - 122,368
+     - +689
+     - +689
+     - n/a
+     - n/a
+     - n/a
+   * - ``u_scope``
+     - 77,522
+     - +534
+     - +534
+     - 26,540
+     - +518
+     - +518
+   * - ``g_dir[1].u_seq``
+     - 54,104 and 6 macros
+     - +692
+     - +692
+     - 29,649 and 3 macros
+     - +826
+     - +826
+   * - ``g_dir[0].u_seq``
+     - 53,737 and 6 macros
+     - +703
+     - +703
+     - 28,877 and 3 macros
+     - +803
+     - +803
+   * - ``u_keymgr``
+     - 44,240
+     - +454
+     - +454
+     - 6,529
+     - +718
+     - +635
+   * - ``u_tweak_gen``
+     - 36,331 and 3 macros
+     - +1054
+     - +1054
+     - 36,315 and 3 macros
+     - +1107
+     - +1107
+   * - ``u_regs``
+     - 31,903
+     - +1039
+     - +549
+     - 12,149
+     - +1094
+     - +566
+   * - ``u_ctx``
+     - 28,617 and 16 macros
+     - +571
+     - +571
+     - 24,421 and 8 macros
+     - +557
+     - +557
+   * - ``g_dir[0].u_ingress``
+     - 18,625 and 9 macros
+     - +690
+     - +314
+     - 11,643 and 5 macros
+     - +867
+     - +319
+   * - ``g_dir[1].u_ingress``
+     - 18,516 and 9 macros
+     - +741
+     - +195
+     - 11,663 and 5 macros
+     - +871
+     - +327
+   * - ``u_keymgr.u_unwrap``
+     - 17,606
+     - +567
+     - +242
+     - 17,628
+     - +590
+     - +349
+   * - ``u_jump``
+     - 11,808
+     - +1136
+     - +1136
+     - 11,808
+     - +1136
+     - +1136
+   * - ``g_dir[1].u_egress.u_buf``
+     - 10,863 and 6 macros
+     - +783
+     - +783
+     - 3,313 and 3 macros
+     - +1048
+     - +1048
+   * - ``g_dir[0].u_egress.u_buf``
+     - 10,769 and 6 macros
+     - +754
+     - +754
+     - 3,313 and 3 macros
+     - +1048
+     - +1048
+   * - ``u_keymgr.u_port_enc``
+     - 10,611 and 8 macros
+     - +300
+     - +300
+     - 1,679 and 4 macros
+     - +808
+     - +808
+   * - ``u_keymgr.u_port_twk``
+     - 10,611 and 8 macros
+     - +300
+     - +300
+     - 1,679 and 4 macros
+     - +808
+     - +808
+   * - ``u_keymgr.u_port_dec``
+     - 10,611 and 8 macros
+     - +300
+     - +300
+     - 1,679 and 4 macros
+     - +808
+     - +808
+   * - ``u_ctx.u_intake``
+     - 8,401
+     - +711
+     - +504
+     - 5,245
+     - +638
+     - +532
+   * - ``g_dir[0].u_egress.u_pack``
+     - 7,820
+     - +775
+     - +775
+     - 3,134
+     - +1110
+     - +1110
+   * - ``g_dir[1].u_egress.u_pack``
+     - 7,820
+     - +808
+     - +808
+     - 3,134
+     - +1110
+     - +1110
+   * - ``g_dir[0].u_cts``
+     - 6,195 and 6 macros
+     - +921
+     - +921
+     - 4,384 and 3 macros
+     - +1088
+     - +1088
+   * - ``g_dir[1].u_cts``
+     - 6,179 and 6 macros
+     - +937
+     - +937
+     - 4,813 and 3 macros
+     - +1109
+     - +1109
+   * - ``g_dir[1].u_egress``
+     - 4,836
+     - +836
+     - +585
+     - 3,392
+     - +973
+     - +562
+   * - ``g_dir[0].u_egress``
+     - 4,825
+     - +836
+     - +585
+     - 3,406
+     - +973
+     - +562
+   * - ``sj_top``
+     - 7
+     - +579
+     - +579
+     - 886
+     - +576
+     - +576
+   * - ``g_dir[1].u_egress.u_merge``
+     - 345
+     - n/a
+     - n/a
+     - 324
+     - n/a
+     - n/a
+   * - ``g_dir[0].u_egress.u_merge``
+     - 345
+     - n/a
+     - n/a
+     - 324
+     - n/a
+     - n/a
 
 The paths that failed in the run before, and their fixes in the RTL:
 
@@ -495,8 +494,8 @@ most 40,000 cells, so some units are laid out in parts.
 * The sequencers' lanes, the large build's tweak lane and the alpha-jump
   multiplier are instantiated in ``sj_top`` beside the sequencer and the
   tweak generator, so these units are laid out without them. The flow's
-  synthesis gives about 24,000 cells for a small-build sequencer,
-  38,850 for the tweak generator and 11,805 for ``sj_tweak_jump``.
+  synthesis gives about 29,000 cells for a small-build sequencer,
+  35,134 for the tweak generator and 11,805 for ``sj_tweak_jump``.
 * The large build's sequencers (about 40,300 cells each), scope resolver
   (about 77,000) and key manager (about 46,000) are not in the list. Their
   small-build versions are.
@@ -506,6 +505,22 @@ Every run uses 45% core utilization and a placement density of 0.60,
 except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
 at 45% their detailed routes had not converged.
+
+Three units have timing repair settings of their own, all in
+``syn/config.mk``. The tweak generator and the ingress unit take wide
+inputs straight into flops or into a RAM's write port. Once the unit's own
+clock tree adds its insertion delay, each such bit needs a chain of hold
+buffers against the 100 ps minimum input delay, and the resizer stops at a
+fifth of the instance count, which the tweak generator exceeds. For
+these units the flow's own repair after clock tree synthesis is skipped and
+``syn/cts_repair.tcl`` runs the same repair with a cap of 40%. The ingress
+unit also repairs hold to a 15 ps margin, because detailed routing later
+takes a few picoseconds of hold from its carry RAM's write data. The key
+manager's clock tree is built without dummy loads, because one was placed
+on a macro clock pin in a channel between macros at the die edge, where no
+legal site was in reach, and its repair aims for a 50 ps setup margin
+because its key outputs came out of the tree only 20 ps inside their
+budget.
 
 Each run below used two cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry
@@ -638,16 +653,26 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 0
      - 0
      - pass (a)
+   * - ``sj_ingress@large``
+     - 22,598 and 9 macros
+     - 5,063
+     - 145.9
+     - 57.3
+     - 312.4
+     - -4.6
+     - 0
+     - 0
+     - fail (b)
    * - ``sj_keymgr@small``
+     - 27,033 (synthesis)
+     - 
+     - +42.6 after global route
+     - 0 violations after global route
      - 
      - 
-     - -40.5 at detailed placement
      - 
      - 
-     - 
-     - 
-     - 
-     - fail (e)
+     - not routed (e)
    * - ``sj_ingress@small``
      - 13,962 and 5 macros
      - 2,915
@@ -659,35 +684,35 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 0
      - fail (b)
    * - ``sj_xts_seq:enc@small``
+     - 29,080 (synthesis)
+     - 
+     - +127.9 after global route
+     - 9 violations after global route
      - 
      - 
-     - -57.7 after the clock tree
      - 
      - 
-     - 
-     - 
-     - 
-     - fail (c)
+     - not routed (c)
    * - ``sj_xts_seq:dec@small``
+     - 28,885 (synthesis)
+     - 
+     - +140.3 after global route
+     - 0 violations after global route
      - 
      - 
-     - -188.4 after the clock tree
      - 
      - 
-     - 
-     - 
-     - 
-     - fail (c)
+     - not routed (c)
    * - ``sj_tweak_gen@small``
+     - 35,134 and 3 macros (synthesis)
+     - 
+     - +1.7 after global route
+     - 0 violations after global route
      - 
      - 
      - 
-     - -27.8 in the clock tree step
      - 
-     - 
-     - 
-     - 
-     - fail (d)
+     - not routed (d)
 
 (a) Run on RTL from before the S-boxes started sharing
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
@@ -695,50 +720,55 @@ before and after, and the round modules have not changed otherwise. Round 1
 of both lanes was laid out again on the present RTL and gave exactly the
 figures of its earlier run.
 
-(b) The run missed hold at the fast corner by up to 6.8 ps on the write
-data of the repacker's carry RAM, whose model asks for a long hold time.
-A second run with hold repaired to a 25 ps margin (``HOLD_SLACK_MARGIN``)
-failed in the clock tree step: the resizer stopped at its buffer limit
-after 2,542 hold buffers with 12.3 ps still missing, on the input flops of
-the ingress port and the write data of both RAMs. The margin was taken out
-of ``syn/config.mk`` again. The inputs that go straight into flops or RAM
-write ports need their hold delay somewhere else, for example a minimum
-input delay that matches the unit's own clock tree.
+(b) Both builds of the ingress unit miss hold at the fast corner on the
+write data of the repacker's carry RAM (by 6.8 ps small, 4.6 ps large),
+whose model asks for a long hold time. Detailed routing takes this slack
+after the last hold repair, which ends at global route. A small-build run
+with hold repaired to a 25 ps margin ran the resizer out of buffers in the
+clock tree step (2,542 hold buffers, 12.3 ps missing). Both builds now
+repair hold to a 15 ps margin with the higher buffer cap described above.
+A small-build run with these settings was stopped in detailed routing to
+free memory for CI, and the large build has not been run with them.
 
-(c) Both directions of the sequencer now pass the port path check, but the
-key read's slot (``seq_km_slot``) still leaves through about 12 levels of
-logic after a flop (the stage-2 record and the stealing side register),
-and with about 300 ps of clock insertion delay it misses the output budget.
-The runs were stopped after the clock tree. This was the second attempt
-(the first failed by -696 ps on the port-to-port path that is now gone), so
-it stands in the known issues. The fix is to compute the slot of the next
-read a cycle earlier so that it leaves a flop.
+(c) Both directions of the sequencer now plan their key read and lane
+request a cycle ahead and send them from flops, so the key read's slot and
+the lane request no longer leave through the stage-2 and stealing logic. In
+a run to the clock tree step, the decrypt direction's worst setup slack was
++105.9 ps and the encrypt direction's +130.9 ps, against -188.4 and -57.7
+ps before. After global routing the decrypt direction has +140.3 ps and no
+hold violation, and the encrypt direction +127.9 ps with 9 hold violations
+left by the repair. Neither detailed route finished in this set: the
+decrypt direction's ended the router's first pass with 7,252 violations
+open at about 10 GB and was in its second pass, and the encrypt direction's
+was in its first pass, when the set ended.
 
-(d) The tweak generator now registers its inputs, and with a minimum input
-delay of 100 ps every one of those flops needs hold buffers once the clock
-tree adds its insertion delay. The resizer stopped at its limit of 8,850
-hold buffers with hold still 27.8 ps short, and the run failed in the clock
-tree step. This was the second attempt (the first failed setup by -395 ps
-on a port-to-port path that is now gone).
+(d) The tweak generator now keeps its waiting results in a small RAM
+instead of a 28-stage shift line, and each queue keeps its head in a
+register. This brought it from 42,380 to 35,134 cells and from 10,062 to
+7,459 flops. Its inputs that go straight into flops still need hold
+buffers. With the 40% cap the clock tree step inserted 9,138 of them and
+closed hold, and after global routing the worst setup slack is +1.7 ps with
+no hold violation. Its detailed route was not started in this set for lack
+of memory.
 
-(e) The zeroize slot from the register file (``reg_km_zero_slot``) is
-compared with the slot of each key port's write and clears the write data
-of every key RAM through about ten levels of compare and a long buffer
-tree, which misses the input budget by 40.5 ps before the clock tree. The
-clock tree step then failed to place one of its dummy load cells
-(``clkload3``). This was the first complete attempt. Registering the slot
-compare inside the key manager is the fix for the path.
+(e) The zeroize slot no longer reaches the key RAMs' write data, because
+the row write and the engine clear now come from flops only. With no dummy
+loads in its clock tree, every cell was placed, and after global routing
+the worst setup slack is +42.6 ps with no hold violation (4,671 hold
+buffers). Its detailed route ended the router's first pass with 12,230
+violations open at 10.7 GB of memory, and was stopped in the second pass to
+make room for the sequencer.
 
-Still running when these figures were taken: ``sj_ctx@small`` (+82.0 ps
-after the clock tree) and ``sj_egress@large`` (+265.1 ps after the clock
-tree), both in detailed route. Not run on the present RTL: the large build's
-``sj_ingress``, ``sj_ctx`` and ``sj_regs``. The large
-``sj_ingress`` and ``sj_regs`` runs of this set were ended by the
-kernel's out-of-memory killer in detailed routing (at 30% and 20% of the
-router's first pass, 5.2 and 6.6 GB, with four other routes beside them).
-In an earlier set the large ``sj_ctx`` met setup after global routing but
-its route was ended the same way at 13.2 GB, and the large ``sj_regs`` had
-12,491 violations open at 45% utilization.
+Not finished in this set: the large ``sj_egress`` (ended twice by the
+kernel's out-of-memory killer at 30% of the router's first pass with three
+other routes beside it, and stopped a third time at 40% of its second pass,
+at 7.9 GB, to make room for the sequencer), ``sj_ctx@small`` (ended by the
+out-of-memory killer at 10% of the first pass, 5.6 GB) and the large
+``sj_regs`` (ended the same way at 8.8 GB). Not run: the large ``sj_ctx``,
+stopped in its floorplan to save memory. The detailed routes of these units
+need 5 to 11 GB each on a 23 GB machine, so at most two can run at once
+beside CI. In an earlier set the large ``sj_ctx`` met setup after global
+routing but its route was ended the same way at 13.2 GB.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 440 ps in these units,
@@ -928,7 +958,7 @@ changed byte of the wrapped key (load result 2), of the expected ciphertext
 or of the expected plaintext, which was tried on the RTL.
 
 The test passed on the RTL and on the small netlist of the latest ``make
-synth`` run (514,593 cells and 48 macros in its cell report), in the same
+synth`` run (516,121 cells and 51 macros in its cell report), in the same
 number of cycles (``PASS sj_top_gate (1400 checks, 1145 cycles)``). The
 whole of ``make gate`` took 11 minutes on the shared machine, with
 layouts and synthesis running beside it. The table gives the figures of an

@@ -99,15 +99,15 @@ with any data, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +236 ps, TNS 0, 514,593 cells, 80,662 um2, 48 macros | +195 ps, TNS 0, 1,118,763 cells, 171,350 um2, 94 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +319 ps, TNS 0, 516,121 cells, 81,341 um2, 51 macros | +195 ps, TNS 0, 1,133,590 cells, 174,083 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 625 of 627 lines (99.7%), 868 of 868 branches, with 11 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 646 of 648 lines (99.7%), 926 of 926 branches, with 10 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, a passed byte reached at step 29, undecided, not in `make ci` | | `make formal` |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,400 checks, 1,145 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on the present RTL or on RTL unchanged in logic (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq` (both), `sj_tweak_gen`, `sj_ingress` and `sj_keymgr` small fail; `sj_ctx` small and the large `sj_egress` still routing; the large `sj_ingress`, `sj_ctx` and `sj_regs` not run on the present RTL | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 52.2 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 5,425 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on RTL unchanged in logic since their runs (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_ingress` fails hold by 6.8 ps (small) and 4.6 ps (large); `sj_xts_seq` (both directions), `sj_tweak_gen` and `sj_keymgr` small were fixed in the RTL and pass global routing with positive setup slack, but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` and the small `sj_ctx` have no finished run on the present RTL (memory) | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 35.9 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 3,796 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -124,49 +124,55 @@ a hang. What stands in the way:
 
 - The top-level order and no-plaintext proof does not finish, so `make ci`
   runs `make formal` without it.
-- `make pnr` has not passed for its default list. The sequencer misses its
-  output budget on the key read's slot, the tweak generator and the small
-  ingress unit miss hold on inputs that go straight into flops or RAM write
-  ports (each after its second attempt), the key manager misses an input
-  budget, and several entries have no finished run on the present RTL (see
-  the known issues).
+- `make pnr` has not passed for its default list. The ingress unit misses
+  hold by a few picoseconds in both builds, and the sequencer, the tweak
+  generator and the key manager, now fixed in the RTL, and four other
+  entries have no finished detailed route on the present RTL (see the
+  known issues).
 
 ## Known issues
 
-- `make pnr` has not passed for its default list of 21 entries. On the
-  present RTL, or on RTL whose logic has not changed since, 11 entries pass
-  sign-off: `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs` and `sj_tweak_jump` (small),
+- `make pnr` has not passed for its default list of 21 entries. On RTL
+  whose logic has not changed since their runs, 11 entries pass sign-off:
+  `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs` and `sj_tweak_jump` (small),
   and rounds 1, 2 and 14 of both AES lanes (three of the rounds ran before
   the S-boxes shared their inverter, proved equivalent). `doc/implementation.rst`
   lists every run with its figures.
-- Both directions of `sj_xts_seq` (small) miss the output budget after the
-  clock tree, by 57.7 ps (encrypt) and 188.4 ps (decrypt): the key read's
-  slot (`seq_km_slot`) leaves about 12 levels of logic after a flop, and the
-  clock tree adds about 300 ps before it. This is the second attempt (the
-  first failed by 696 ps on a port-to-port path, now removed). The slot of
-  the next read has to be computed a cycle earlier so that it leaves a flop.
-- `sj_tweak_gen` (small) fails in the clock tree step: its inputs now go
-  straight into flops, and with the 100 ps minimum input delay every one of
-  them needs hold buffers once the tree adds its insertion delay. The
-  resizer stopped at its limit of 8,850 hold buffers with hold still
-  27.8 ps short. This is the second attempt (the first failed setup by
-  395 ps on a port-to-port path, now removed).
-- `sj_ingress` (small) misses hold at the fast corner by 6.8 ps on the
-  write data of the repacker's carry RAM. Repairing hold to a 25 ps margin
-  ran the resizer out of buffers in the clock tree step (2,542 hold
-  buffers, 12.3 ps still missing), so the margin was taken out again. The
-  tweak generator's failure has the same cause: inputs that go straight
-  into flops or RAM write ports against a 100 ps minimum input delay.
-- `sj_keymgr` (small) misses its input budget by 40.5 ps before the clock
-  tree, from the zeroize slot (`reg_km_zero_slot`) through the slot compare
-  to the write data of every key RAM, and its clock tree step failed to
-  place one dummy load cell. The slot compare has to be registered.
-- The large build's `sj_ingress`, `sj_egress`, `sj_ctx` and `sj_regs` have
-  no finished run on the present RTL. Their routes need 5 to 14 GB each, and the
-  large `sj_ingress` and `sj_regs` runs were ended by the kernel's
-  out-of-memory killer in detailed routing with four other routes beside
-  them. The large `sj_ctx` was ended the same way at 13.2 GB in an earlier
-  attempt.
+- `sj_ingress` misses hold at the fast corner on the write data of the
+  repacker's carry RAM after detailed routing, by 6.8 ps in the small build
+  and 4.6 ps in the large one (the large build's first finished run, which
+  otherwise passes: 22,598 cells and 9 macros, setup +145.9 ps WC). Both
+  builds now repair hold to a 15 ps margin with a higher hold buffer cap.
+  Neither has a finished run with that setting: the small one was stopped
+  in detailed routing to free memory for CI.
+- The sequencer (both directions), the tweak generator and the key manager
+  failed their earlier layouts and were fixed in the RTL: the sequencer
+  plans its key read and lane request a cycle ahead and sends them from
+  flops, the tweak generator keeps its waiting results in a small RAM
+  (35,134 cells, under the 40,000-cell limit it was over), and the key
+  manager's zeroize no longer reaches the key RAMs' write data. All four
+  now pass the clock tree step and global routing with positive setup
+  slack (the tweak generator by only 1.7 ps), but none has a finished
+  detailed route on the present RTL (both sequencer directions were still
+  routing when this set ended, and the key manager's route was stopped in
+  the router's second pass with 12,230 violations open at 10.7 GB).
+  The encrypt sequencer still had 9 hold violations after global routing.
+- The detailed routes need 5 to 11 GB each on a 23 GB machine, so at most
+  two can run at once beside CI. The large `sj_egress`, `sj_ctx` and
+  `sj_regs` and the small `sj_ctx` have no finished run on the present RTL:
+  the out-of-memory killer ended the large `sj_egress` (twice), `sj_regs`
+  and the small `sj_ctx` in detailed routing, a third large `sj_egress` run
+  and the large `sj_ctx` were stopped to make room, and an earlier large
+  `sj_ctx` route was ended at 13.2 GB.
+- The key manager's load command reaches the load enables of about 1,500
+  unwrap flops through the start condition in about 1,026 ps from the port,
+  more than the half-cycle input budget. The unit's layout meets it only
+  because its own clock tree delays those flops. Registering the start
+  would cost one cycle per key load.
+- The head select flop of each tweak generator queue has no reset, because
+  the reset flop is too slow for its path to the ports. It loads in every
+  cycle, also during reset, and the push that fills an empty queue sets it,
+  so no earlier value is used.
 - Two small pieces of logic sit in `sj_top` between units and belong to no
   layout entry: the lanes' input multiplexer (`sj_lane_feed`) and the
   return of a tweak encryption to the generator. Their delay comes out of
@@ -238,7 +244,7 @@ from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
 its line), `formal` without the top-level order tasks (see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 89
+once, with line and user coverage, and runs the 16 unit tests and the 91
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test, when lines or branches of `rtl/` fall below 90%, or when
