@@ -430,7 +430,8 @@ The paths that failed in the run before, and their fixes in the RTL:
      - the descriptor is registered first and ``desc_ready`` is a flop
    * - ``sj_tweak_gen`` result line, refused as a 4,128-bit memory
      - n/a
-     - a packed shift register with one enabled stage per lane stage
+     - a packed shift register with one enabled stage per lane stage, since
+       replaced by a 64-entry table in register-file macros
 
 The large build's egress buffer is 10,863 cells and 6 macros a direction
 in this run, against 47,263 cells in the run before. Of these, 1,080 are the
