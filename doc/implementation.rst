@@ -695,15 +695,15 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 
      - not routed (c)
    * - ``sj_xts_seq:dec@small``
-     - 28,885 (synthesis)
-     - 
-     - +140.3 after global route
-     - 0 violations after global route
-     - 
-     - 
-     - 
-     - 
-     - not routed (c)
+     - 35,189 and 3 macros
+     - 5,849
+     - 165.3
+     - 56.9
+     - 526.0
+     - -15.6
+     - 0
+     - 0
+     - fail (c)
    * - ``sj_tweak_gen@small``
      - 35,134 and 3 macros (synthesis)
      - 
@@ -738,10 +738,12 @@ a run to the clock tree step, the decrypt direction's worst setup slack was
 +105.9 ps and the encrypt direction's +130.9 ps, against -188.4 and -57.7
 ps before. After global routing the decrypt direction has +140.3 ps and no
 hold violation, and the encrypt direction +127.9 ps with 9 hold violations
-left by the repair. Neither detailed route finished in this set: the
-decrypt direction's ended the router's first pass with 7,252 violations
-open at about 10 GB and was in its second pass, and the encrypt direction's
-was in its first pass, when the set ended.
+left by the repair. The decrypt direction's route finished with no DRC
+violation and no unrouted net, and setup passes with +165.3 ps at WC, but
+hold misses at BC by 15.6 ps on the write data of the tweak record's
+register-file macro, the same kind of miss as the ingress unit's carry RAM
+(b). Its netlist passes the gate-level reset check. The encrypt direction's
+detailed route was in its second pass when this set ended.
 
 (d) The tweak generator now keeps its waiting results in a small RAM
 instead of a 28-stage shift line, and each queue keeps its head in a

@@ -106,7 +106,7 @@ with any data, or by a reset.
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | top-level proofs at 4 contexts and 2 slots: order and no plaintext, zeroize progress | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | zeroize: proved unbounded (`abc pdr`), its cover reached at step 41; order: no counterexample in frames 0 to 28, a passed byte reached at step 29, undecided, not in `make ci` | | `make formal` |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,400 checks, 1,145 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on RTL unchanged in logic since their runs (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_ingress` fails hold by 6.8 ps (small) and 4.6 ps (large); `sj_xts_seq` (both directions), `sj_tweak_gen` and `sj_keymgr` small were fixed in the RTL and pass global routing with positive setup slack, but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` and the small `sj_ctx` have no finished run on the present RTL (memory) | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on RTL unchanged in logic since their runs (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_ingress` fails hold by 6.8 ps (small) and 4.6 ps (large) and `sj_xts_seq:dec` (small, fixed in the RTL) by 15.6 ps, each at BC on a register-file macro's write data; `sj_xts_seq:enc`, `sj_tweak_gen` and `sj_keymgr` small were fixed in the RTL and pass global routing with positive setup slack, but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` and the small `sj_ctx` have no finished run on the present RTL (memory) | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 35.9 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 3,796 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -124,11 +124,11 @@ a hang. What stands in the way:
 
 - The top-level order and no-plaintext proof does not finish, so `make ci`
   runs `make formal` without it.
-- `make pnr` has not passed for its default list. The ingress unit misses
-  hold by a few picoseconds in both builds, and the sequencer, the tweak
-  generator and the key manager, now fixed in the RTL, and four other
-  entries have no finished detailed route on the present RTL (see the
-  known issues).
+- `make pnr` has not passed for its default list. The ingress unit and the
+  decrypt sequencer miss hold by a few picoseconds on a RAM's write data,
+  and the encrypt sequencer, the tweak generator and the key manager, now
+  fixed in the RTL, and four other entries have no finished detailed route
+  on the present RTL (see the known issues).
 
 ## Known issues
 
@@ -143,20 +143,25 @@ a hang. What stands in the way:
   and 4.6 ps in the large one (the large build's first finished run, which
   otherwise passes: 22,598 cells and 9 macros, setup +145.9 ps WC). Both
   builds now repair hold to a 15 ps margin with a higher hold buffer cap.
-  Neither has a finished run with that setting: the small one was stopped
-  in detailed routing to free memory for CI.
+  Neither has a finished run with that setting: the small one was stopped in
+  detailed routing to free memory for CI. The decrypt sequencer misses the
+  same way (below), and the passing egress and stealing units have only 1.8
+  and 1.3 ps of hold at BC, so every unit with register-file macros probably
+  needs that margin.
 - The sequencer (both directions), the tweak generator and the key manager
   failed their earlier layouts and were fixed in the RTL: the sequencer
   plans its key read and lane request a cycle ahead and sends them from
   flops, the tweak generator keeps its waiting results in a small RAM
   (35,134 cells, under the 40,000-cell limit it was over), and the key
   manager's zeroize no longer reaches the key RAMs' write data. All four
-  now pass the clock tree step and global routing with positive setup
-  slack (the tweak generator by only 1.7 ps), but none has a finished
-  detailed route on the present RTL (both sequencer directions were still
-  routing when this set ended, and the key manager's route was stopped in
-  the router's second pass with 12,230 violations open at 10.7 GB).
-  The encrypt sequencer still had 9 hold violations after global routing.
+  entries now pass the clock tree step and global routing with positive
+  setup slack (the tweak generator by only 1.7 ps). The decrypt sequencer's
+  route finished with setup met (+165.3 ps at WC) but misses hold at BC by
+  15.6 ps on the write data of its tweak record's register-file macro. The
+  encrypt sequencer was still routing when this set ended, with 9 hold
+  violations left after global routing, the key manager's route was stopped
+  in the router's second pass with 12,230 violations open at 10.7 GB, and
+  the tweak generator's was not started.
 - The detailed routes need 5 to 11 GB each on a 23 GB machine, so at most
   two can run at once beside CI. The large `sj_egress`, `sj_ctx` and
   `sj_regs` and the small `sj_ctx` have no finished run on the present RTL:
