@@ -27,6 +27,9 @@ module sj_keymgr_chk
     input key_rsp_t                    km_twk_key,
     input slot_state_t  [NumSlots-1:0] slot_state_q,
     input logic                        zero_take,
+    input logic                        load_take,
+    input load_result_e                start_refusal,
+    input logic                        engine_start,
     input logic                        load_commit,
     input logic                        load_write,
     input logic                        zero_write,
@@ -68,6 +71,11 @@ module sj_keymgr_chk
       zero_slot_prev_q <= reg_km_zero_slot;
     end
   end
+
+  // The flattened start condition of the engine and the refusal chain
+  engine_start_matches_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_start == (load_take && start_refusal == LoadNone));
 
   // Ready
   ready_stays_high :
