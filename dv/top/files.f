@@ -1,1 +1,2 @@
 --top-module sj_top
++incdir+rtl/chk
