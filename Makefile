@@ -37,15 +37,13 @@ endif
 all: lint elab test
 
 # The CI gate. The tests run once, on the coverage builds, and count both as
-# the test result and for coverage. The formal run leaves out the top-level
-# order proof and its cover task, because neither finishes in the time CI
-# allows (formal verification notes, "Top level").
+# the test result and for coverage.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) unit-paths
 	$(MAKE) mutants-check
-	$(MAKE) formal FORMAL_SKIP="top:order top:order_cover"
+	$(MAKE) formal
 	$(MAKE) coverage
 	$(MAKE) mutants
 

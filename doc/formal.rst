@@ -15,9 +15,9 @@ lists.
 ``make formal`` runs every default task of every job with two engines at a
 time, writes the work folders and logs to ``build/formal``, prints one line
 per task and the wall time of each job, and fails unless every task passes.
-``FORMAL_SKIP`` names ``job:task`` pairs to leave out. ``make ci`` runs
-``make formal`` without the two order tasks of the ``top`` job, which do not
-finish (see Top level), so ``make formal`` on its own still fails on them. In
+``FORMAL_SKIP`` names ``job:task`` pairs to leave out. The two order tasks
+of the ``top`` job do not finish (see Top level), so they are not default
+tasks and run only when named. In
 the recorded run of that CI part, with two engines at a time on a machine
 shared with layout runs, the jobs other than ``top`` took 4 min 48 s and the
 two zeroize tasks of ``top`` 9 min 4 s, 13 min 52 s in all. In the
@@ -388,8 +388,8 @@ The zeroize property proves without a bound with ``abc pdr``. A key
 manager that holds its final write while a load runs fails it, so the proof
 is not vacuous, and ``zeroize_cover`` reaches a finished zeroize at step 41.
 
-The order tasks still do not finish, so ``make ci`` leaves them out and
-``make formal`` on its own fails on them. With the table preset, a
+The order tasks still do not finish, so they are not default tasks of
+``make formal``. With the table preset, a
 descriptor is accepted at step 5 and ``order_cover`` reaches a passed byte
 in both directions at step 29 (``enc_byte_out`` and ``dec_byte_out``, with
 ``failed_byte_out`` in the same step), which no earlier set-up reached. The

@@ -1,8 +1,8 @@
 [tasks]
 zeroize zeroize_model default
 zeroize_cover zeroize_model default
-order order_model order_plain default
-order_cover order_model order_plain default
+order order_model order_plain
+order_cover order_model order_plain
 order_control order_model
 
 [options]

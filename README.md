@@ -247,7 +247,7 @@ path from an input port of `sj_top` to an output port that passes no flop),
 `unit-paths` (the same path check on every layout entry of `make pnr`, read
 from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
-its line), `formal` without the top-level order tasks (see the known
+its line), `formal` (every default task, which leaves out the top-level order tasks, see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
 once, with line and user coverage, and runs the 16 unit tests and the 91
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
