@@ -1,0 +1,360 @@
+// Formal harness for sj_cts against its recombined-block and C_m contracts
+module sj_cts_fv
+  import sj_pkg::*;
+#(
+    parameter  int Lanes   = 1,
+    parameter  int NumCtx  = 4,
+    parameter  bit Helpers = 1'b1,
+    localparam int IndexW  = $clog2(NumCtx),
+    localparam int Bytes   = BlockW / 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic       [Lanes-1:0] seq_cts_valid,
+    input seq_piece_t [Lanes-1:0] seq_cts_piece,
+    input logic                   seq_cts_recomb_ready
+);
+
+  logic                    cts_seq_recomb_valid;
+  logic       [BlockW-1:0] cts_seq_recomb_block;
+  logic                    cts_seq_recomb_fail;
+  logic                    cts_seq_credit;
+  logic                    cts_eg_valid;
+  out_piece_t              cts_eg_piece;
+  logic                    recomb_waiting;
+  logic                    cm_waiting;
+  logic                    start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  sj_cts #(
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .cts_seq_credit      (cts_seq_credit),
+      .cts_eg_valid        (cts_eg_valid),
+      .cts_eg_piece        (cts_eg_piece)
+  );
+
+  sj_recomb_contract #(
+      .Assume(1'b0),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_recomb_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .cts_seq_credit      (cts_seq_credit),
+      .recomb_waiting      (recomb_waiting)
+  );
+
+  sj_cm_contract #(
+      .Assume(1'b0),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_cm_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_cts_valid(seq_cts_valid),
+      .seq_cts_piece(seq_cts_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .cts_eg_piece (cts_eg_piece),
+      .cm_waiting   (cm_waiting)
+  );
+
+  // Pieces of this cycle
+  logic [Lanes-1:0] lane_hold;
+  logic [Lanes-1:0] lane_tail;
+  logic hold_seen;
+  logic [IndexW-1:0] hold_index;
+  logic tail_seen;
+  logic [IndexW-1:0] tail_index;
+  logic [CtxW-1:0] tail_ctx;
+  logic recomb_seen;
+  logic handshake;
+
+  always_comb begin
+    hold_seen  = 1'b0;
+    hold_index = '0;
+    tail_seen  = 1'b0;
+    tail_index = '0;
+    tail_ctx   = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_hold[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].hold;
+      lane_tail[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].tail;
+      if (lane_hold[lane]) begin
+        hold_seen  = 1'b1;
+        hold_index = seq_cts_piece[lane].ctx[IndexW-1:0];
+      end
+      if (lane_tail[lane]) begin
+        tail_seen  = 1'b1;
+        tail_index = seq_cts_piece[lane].ctx[IndexW-1:0];
+        tail_ctx   = seq_cts_piece[lane].ctx;
+      end
+    end
+    recomb_seen = seq_cts_valid[0] && seq_cts_piece[0].recomb;
+  end
+
+  assign handshake = cts_seq_recomb_valid && seq_cts_recomb_ready;
+
+  // Sequencer side of the stealing pairs: contexts with a parked held block,
+  // and the one pair out at a time
+  typedef enum logic [1:0] {
+    PairIdle,
+    PairTail,
+    PairTaken
+  } pair_e;
+
+  logic [NumCtx-1:0] parked_q;
+  pair_e pair_q;
+  logic [CtxW-1:0] pair_ctx_q;
+  logic pair_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_q <= '0;
+      pair_q   <= PairIdle;
+    end else begin
+      if (tail_seen) begin
+        parked_q[tail_index] <= 1'b0;
+      end
+      if (hold_seen && !(tail_seen && tail_index == hold_index)) begin
+        parked_q[hold_index] <= 1'b1;
+      end
+      case (pair_q)
+        PairIdle: if (tail_seen) pair_q <= PairTail;
+        PairTail: if (handshake) pair_q <= PairTaken;
+        default:  if (recomb_seen) pair_q <= PairIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_seen) begin
+      pair_ctx_q <= tail_ctx;
+    end
+    if (handshake) begin
+      pair_fail_q <= cts_seq_recomb_fail;
+    end
+  end
+
+  // Finished pieces as the sequencer sends them
+  always_comb begin
+    if (start_q) begin
+      assume (!rst_n);
+    end
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (seq_cts_valid[lane]) begin
+        assume (32'(seq_cts_piece[lane].ctx) < NumCtx);
+        assume ($countones(
+            {seq_cts_piece[lane].hold, seq_cts_piece[lane].tail, seq_cts_piece[lane].recomb}
+        ) <= 1);
+        if (seq_cts_piece[lane].tail) begin
+          assume (seq_cts_piece[lane].bytes != '0 && 32'(seq_cts_piece[lane].bytes) < Bytes);
+        end
+      end
+    end
+    assume ($countones(lane_hold) <= 1);
+    assume ($countones(lane_tail) <= 1);
+
+    // A context parks one held block, and a hold beside a tail sits on an
+    // earlier lane
+    if (hold_seen) begin
+      assume (!parked_q[hold_index]);
+    end
+    if (hold_seen && tail_seen) begin
+      assume (lane_hold < lane_tail);
+    end
+
+    // One pair out at a time, and its recombined block comes back after the
+    // handshake, alone on lane 0, with its own context and at least its
+    // offer's fail flag
+    if (tail_seen) begin
+      assume (pair_q == PairIdle);
+    end
+    if (recomb_seen) begin
+      assume (pair_q == PairTaken && seq_cts_piece[0].ctx == pair_ctx_q);
+      assume (seq_cts_piece[0].fail || !pair_fail_q);
+      assume (seq_cts_valid == Lanes'(1));
+    end
+    for (int lane = 1; lane < Lanes; lane++) begin
+      assume (!(seq_cts_valid[lane] && seq_cts_piece[lane].recomb));
+    end
+  end
+
+
+  // Helpers for induction. They tie the unit's flops to the contracts'
+  // shadow state: the parked bits and the newest steal record of every
+  // parked context, and each stage of the one pair out.
+  localparam int RecW = $bits(steal_rec_t);
+
+  logic [NumCtx-1:0][RecW-1:0] newest;
+  logic [NumCtx-1:0] record_ok;
+  logic [1:0] age;
+  logic read_stage;
+  logic [BlockW-1:0] offered;
+
+  always_comb begin
+    for (int index = 0; index < NumCtx; index++) begin
+      newest[index] = dut.u_steal_rec.u_ram.mem_q[index];
+      if (dut.u_steal_rec.entry_valid_q[0]
+          && dut.u_steal_rec.entry_index_q[0] == IndexW'(index)) begin
+        newest[index] = dut.u_steal_rec.entry_data_q[0];
+      end
+      record_ok[index] = !u_recomb_contract.held_valid_q[index]
+          || newest[index] == {u_recomb_contract.held_data_q[index],
+                               u_recomb_contract.held_fail_q[index]};
+    end
+    age = u_recomb_contract.age_q;
+    read_stage = recomb_waiting && age == 2'd1;
+    offered = dut.join_fail ? '0 : dut.join_block;
+  end
+
+  // The control task leaves them out, so that its bug has to show in a
+  // contract property
+  if (Helpers) begin : g_helpers
+    always_comb begin
+      if (rst_n) begin
+        // Parked blocks and the steal record
+        assert (dut.held_q == u_recomb_contract.held_valid_q);
+        assert (parked_q == u_recomb_contract.held_valid_q);
+        assert (u_cm_contract.held_valid_q == u_recomb_contract.held_valid_q);
+        for (int index = 0; index < NumCtx; index++) begin
+          if (u_recomb_contract.held_valid_q[index]) begin
+            assert (u_cm_contract.held_data_q[index] == u_recomb_contract.held_data_q[index]
+              && u_cm_contract.held_fail_q[index] == u_recomb_contract.held_fail_q[index]);
+          end
+        end
+        assert (record_ok == '1);
+        assert (!dut.u_steal_rec.entry_valid_q[1]);
+        assert (dut.credit_q == u_recomb_contract.hold_prev_q);
+
+        // Pair stages
+        assert ((pair_q == PairTail) == recomb_waiting);
+        assert ((pair_q != PairIdle) == cm_waiting);
+        assert (pair_q != 2'd3);
+        assert (!recomb_waiting || age != 2'd0);
+        assert (dut.read_q == read_stage);
+        assert (dut.offer_valid_q == (recomb_waiting && age >= 2'd2));
+        assert (dut.front_valid_q == (cm_waiting && !read_stage));
+        assert (!dut.front_valid_q || !dut.front_fail_q);
+        assert (dut.front_send_q == u_cm_contract.due_q);
+        assert (!dut.front_send_q || (pair_q == PairIdle
+          && dut.front_fail_q == u_cm_contract.due_fail_q));
+        if (cm_waiting || dut.front_send_q) begin
+          assert (u_cm_contract.expect_fail_q == u_recomb_contract.expect_fail_q
+            && u_cm_contract.expect_ctx_q == pair_ctx_q);
+        end
+        if (pair_q == PairTaken) begin
+          assert (pair_fail_q == u_recomb_contract.expect_fail_q);
+        end
+        if (dut.read_q) begin
+          assert (dut.join_fail == u_recomb_contract.expect_fail_q);
+          assert (offered == u_recomb_contract.expect_block_q);
+          assert (dut.join_fail || dut.join_front == u_cm_contract.expect_data_q);
+          assert (dut.read_bytes_q == u_cm_contract.expect_bytes_q
+            && dut.read_ctx_q == u_cm_contract.expect_ctx_q
+            && dut.read_chunk_last_q == u_cm_contract.expect_chunk_last_q);
+        end
+        if (dut.front_valid_q || dut.front_send_q) begin
+          assert (u_cm_contract.expect_fail_q || dut.front_data_q == u_cm_contract.expect_data_q);
+          assert (dut.front_bytes_q == u_cm_contract.expect_bytes_q
+            && dut.front_ctx_q == u_cm_contract.expect_ctx_q
+            && dut.front_chunk_last_q == u_cm_contract.expect_chunk_last_q);
+        end
+      end
+    end
+  end
+
+  // Hard case: a held block waits while another context's chunk ends, then
+  // its tail comes in a chunk of its own and the recombined block and C_m
+  // leave
+  logic [2:0] stage_q;
+  logic [CtxW-1:0] stage_ctx_q;
+  logic other_pair_q;
+  logic other_chunk;
+
+  always_comb begin
+    other_chunk = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (seq_cts_valid[lane] && seq_cts_piece[lane].ctx != stage_ctx_q
+          && seq_cts_piece[lane].chunk_last) begin
+        other_chunk = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+      other_pair_q <= 1'b0;
+    end else begin
+      case (stage_q)
+        3'd0: begin
+          if (hold_seen && !tail_seen && !seq_cts_piece[0].fail) begin
+            stage_q <= 3'd1;
+          end
+        end
+        3'd1: begin
+          if (tail_seen && tail_ctx == stage_ctx_q) begin
+            stage_q <= '0;
+          end else if (other_chunk) begin
+            stage_q <= 3'd2;
+          end
+        end
+        3'd2: begin
+          if (tail_seen && tail_ctx == stage_ctx_q && seq_cts_piece[0].chunk_last
+              && !seq_cts_piece[0].fail) begin
+            stage_q <= 3'd3;
+          end
+        end
+        3'd3: begin
+          if (handshake && cts_seq_recomb_block != '0) begin
+            stage_q <= 3'd4;
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (stage_q != '0 && cts_eg_valid && cts_eg_piece.ctx != stage_ctx_q) begin
+        other_pair_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_q == '0 && hold_seen) begin
+      stage_ctx_q <= seq_cts_piece[0].ctx;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      wait_across_chunk :
+      cover (stage_q == 3'd4 && cts_eg_valid && !cts_eg_piece.fail
+          && cts_eg_piece.ctx == stage_ctx_q);
+      wait_across_pair :
+      cover (stage_q == 3'd4 && cts_eg_valid && !cts_eg_piece.fail
+          && cts_eg_piece.data != '0 && other_pair_q);
+      failed_pair_out : cover (cts_eg_valid && cts_eg_piece.fail && u_cm_contract.expect_fail_q);
+      credit_back : cover (cts_seq_credit && recomb_waiting);
+    end
+  end
+
+endmodule
