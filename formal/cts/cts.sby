@@ -1,33 +1,39 @@
 [tasks]
-prove default
-cover default
-control default
+prove one_lane proofs default
+prove_l2 two_lanes proofs default
+cover one_lane covers default
+cover_l2 two_lanes covers default
+control controls default
+control_early controls default
 
 [options]
-prove: mode prove
-prove: depth 3
-cover: mode cover
-cover: depth 24
-control: mode bmc
-control: depth 16
-control: expect fail
+proofs: mode prove
+proofs: depth 3
+covers: mode cover
+covers: depth 24
+controls: mode bmc
+controls: depth 16
+controls: expect fail
 timeout 300
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
-control: smtbmc yices
+proofs: smtbmc yices
+covers: smtbmc yices
+controls: smtbmc yices
 
 [script]
 !sed -f sj_pkg_short.sed sj_pkg.sv > sj_pkg_fv.sv
 !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' -e 'IoBytesW = 14;' sj_pkg_fv.sv)" = 7
-# The control task drops the held block's fail flag from the pair in a copy
-# of the unit and must fail
+# The control tasks plant one bug each in a copy of the unit and must fail.
+# One drops the held block's fail flag from the pair, the other raises the
+# offer in the cycle the tail is read, before the pair is joined.
 control: !sed -e 's/assign join_fail = !read_found_q || held.fail || read_fail_q;/assign join_fail = !read_found_q || read_fail_q;/' sj_cts.sv > sj_cts_bug.sv
 control: !test "$(grep -c 'assign join_fail = !read_found_q || read_fail_q;' sj_cts_bug.sv)" = 1
-prove: read_slang -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
-cover: read_slang -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
-control: read_slang -G Helpers=0 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts_bug.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+one_lane: read_slang -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+two_lanes: read_slang -G Lanes=2 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+control_early: !sed -e 's/end else if (read_q) begin/end else if (tail_fire) begin/' sj_cts.sv > sj_cts_bug.sv
+control_early: !test "$(grep -c 'end else if (tail_fire) begin' sj_cts_bug.sv)" = 1
+controls: read_slang -G Helpers=0 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts_bug.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
 prep -top sj_cts_fv
 memory_map
 opt -fast

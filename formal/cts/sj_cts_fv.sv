@@ -254,7 +254,7 @@ module sj_cts_fv
         assert (dut.offer_valid_q == (recomb_waiting && age >= 2'd2));
         assert (dut.front_valid_q == (cm_waiting && !read_stage));
         assert (!dut.front_valid_q || !dut.front_fail_q);
-        assert (dut.front_send_q == u_cm_contract.due_q);
+        assert (dut.front_send_q == ((Lanes == 1) && u_cm_contract.due_q));
         assert (!dut.front_send_q || (pair_q == PairIdle
           && dut.front_fail_q == u_cm_contract.due_fail_q));
         if (cm_waiting || dut.front_send_q) begin
@@ -289,6 +289,9 @@ module sj_cts_fv
   logic [CtxW-1:0] stage_ctx_q;
   logic other_pair_q;
   logic other_chunk;
+  logic cm_out;
+
+  assign cm_out = cts_eg_valid && ((Lanes == 1) || recomb_seen);
 
   always_comb begin
     other_chunk = 1'b0;
@@ -332,7 +335,7 @@ module sj_cts_fv
         default: begin
         end
       endcase
-      if (stage_q != '0 && cts_eg_valid && cts_eg_piece.ctx != stage_ctx_q) begin
+      if (stage_q != '0 && cm_out && cts_eg_piece.ctx != stage_ctx_q) begin
         other_pair_q <= 1'b1;
       end
     end
@@ -347,12 +350,13 @@ module sj_cts_fv
   always_comb begin
     if (rst_n) begin
       wait_across_chunk :
-      cover (stage_q == 3'd4 && cts_eg_valid && !cts_eg_piece.fail
-          && cts_eg_piece.ctx == stage_ctx_q);
+      cover (stage_q == 3'd4 && cm_out && !cts_eg_piece.fail && cts_eg_piece.ctx == stage_ctx_q);
       wait_across_pair :
-      cover (stage_q == 3'd4 && cts_eg_valid && !cts_eg_piece.fail
+      cover (stage_q == 3'd4 && cm_out && !cts_eg_piece.fail
           && cts_eg_piece.data != '0 && other_pair_q);
-      failed_pair_out : cover (cts_eg_valid && cts_eg_piece.fail && u_cm_contract.expect_fail_q);
+      failed_pair_out :
+      cover (cm_out && u_cm_contract.expect_fail_q
+          && (cts_eg_piece.fail || ((Lanes > 1) && seq_cts_piece[0].fail)));
       credit_back : cover (cts_seq_credit && recomb_waiting);
     end
   end
