@@ -282,6 +282,22 @@ module sj_cts_fv
     end
   end
 
+  // A failed pair leaves a failed C_m, given that the sequencer fails the
+  // recombined block of a failed offer
+  logic pair_out_failed;
+
+  always_comb begin
+    if (Lanes == 1) begin
+      pair_out_failed = !cts_eg_valid || !u_cm_contract.expect_fail_q || cts_eg_piece.fail;
+    end else begin
+      pair_out_failed = !(recomb_seen && cm_waiting) || !u_cm_contract.expect_fail_q
+          || cts_eg_piece.fail || seq_cts_piece[0].fail;
+    end
+    if (rst_n) begin
+      failed_pair_fails_cm : assert (pair_out_failed);
+    end
+  end
+
   // Hard case: a held block waits while another context's chunk ends, then
   // its tail comes in a chunk of its own and the recombined block and C_m
   // leave

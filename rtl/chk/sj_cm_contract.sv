@@ -33,19 +33,25 @@ module sj_cm_contract
   logic tail_seen;
   logic [LaneW-1:0] tail_lane;
   logic [IndexW-1:0] tail_index;
-  seq_piece_t tail_piece;
+  logic [CtxW-1:0] tail_ctx;
+  logic [PieceBytesW-1:0] tail_bytes;
+  logic tail_fail;
+  logic tail_chunk_last;
   logic recomb_seen;
 
   always_comb begin
-    hold_seen  = 1'b0;
-    hold_lane  = '0;
+    hold_seen = 1'b0;
+    hold_lane = '0;
     hold_index = '0;
-    hold_data  = '0;
-    hold_fail  = 1'b0;
-    tail_seen  = 1'b0;
-    tail_lane  = '0;
+    hold_data = '0;
+    hold_fail = 1'b0;
+    tail_seen = 1'b0;
+    tail_lane = '0;
     tail_index = '0;
-    tail_piece = '0;
+    tail_ctx = '0;
+    tail_bytes = '0;
+    tail_fail = 1'b0;
+    tail_chunk_last = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (seq_cts_valid[lane] && seq_cts_piece[lane].hold) begin
         hold_seen  = 1'b1;
@@ -55,10 +61,13 @@ module sj_cm_contract
         hold_fail  = seq_cts_piece[lane].fail;
       end
       if (seq_cts_valid[lane] && seq_cts_piece[lane].tail) begin
-        tail_seen  = 1'b1;
-        tail_lane  = LaneW'(lane);
+        tail_seen = 1'b1;
+        tail_lane = LaneW'(lane);
         tail_index = seq_cts_piece[lane].ctx[IndexW-1:0];
-        tail_piece = seq_cts_piece[lane];
+        tail_ctx = seq_cts_piece[lane].ctx;
+        tail_bytes = seq_cts_piece[lane].bytes;
+        tail_fail = seq_cts_piece[lane].fail;
+        tail_chunk_last = seq_cts_piece[lane].chunk_last;
       end
     end
     recomb_seen = seq_cts_valid[0] && seq_cts_piece[0].recomb;
@@ -114,7 +123,7 @@ module sj_cm_contract
 
     front = '0;
     for (int index = 0; index < Bytes; index++) begin
-      if (PieceBytesW'(index) < tail_piece.bytes) begin
+      if (PieceBytesW'(index) < tail_bytes) begin
         front[8*index+:8] = found_data[8*index+:8];
       end
     end
@@ -127,6 +136,7 @@ module sj_cm_contract
   logic [CtxW-1:0] expect_ctx_q;
   logic expect_chunk_last_q;
   logic expect_fail_q;
+  logic expect_found_q;
   logic recomb_done;
   logic due_q;
   logic due_fail_q;
@@ -150,10 +160,11 @@ module sj_cm_contract
   always_ff @(posedge clk) begin
     if (tail_seen) begin
       expect_data_q       <= front;
-      expect_bytes_q      <= tail_piece.bytes;
-      expect_ctx_q        <= tail_piece.ctx;
-      expect_chunk_last_q <= tail_piece.chunk_last;
-      expect_fail_q       <= !found || found_fail || tail_piece.fail;
+      expect_bytes_q      <= tail_bytes;
+      expect_ctx_q        <= tail_ctx;
+      expect_chunk_last_q <= tail_chunk_last;
+      expect_fail_q       <= !found || found_fail || tail_fail;
+      expect_found_q      <= found;
     end
     due_fail_q <= seq_cts_piece[0].fail;
   end
@@ -168,19 +179,19 @@ module sj_cm_contract
 
   `SJ_CONTRACT(cm_failed_is_zero, !cts_eg_valid || !cts_eg_piece.fail || cts_eg_piece.data == '0)
 
+  // A tail that found no held block, which only a reset leaves behind, has
+  // no data to check. Its offer failed, and so must its recombined block.
   if (Lanes == 1) begin : g_small
     // C_m alone in the cycle after its recombined block, failed with it
-    logic cm_fail;
-
-    assign cm_fail = due_fail_q || expect_fail_q;
-
     `SJ_CONTRACT(cm_after_recomb, cts_eg_valid == due_q)
     `SJ_CONTRACT(cm_fields, !cts_eg_valid || fields_match)
-    `SJ_CONTRACT(cm_fail_with_pair, !cts_eg_valid || cts_eg_piece.fail == cm_fail)
-    `SJ_CONTRACT(cm_data, !cts_eg_valid || cts_eg_piece.fail || cts_eg_piece.data == expect_data_q)
+    `SJ_CONTRACT(cm_fail_with_recomb, !cts_eg_valid || cts_eg_piece.fail == due_fail_q)
+    `SJ_CONTRACT(
+        cm_data,
+        !cts_eg_valid || cts_eg_piece.fail || !expect_found_q || cts_eg_piece.data == expect_data_q)
   end else begin : g_large
     // C_m waits for its recombined block and rides beside it. Egress adds the
-    // recombined block's fail flag, so a pair that failed needs either flag.
+    // recombined block's fail flag.
     logic merged_fail;
 
     assign merged_fail = cts_eg_piece.fail || seq_cts_piece[0].fail;
@@ -188,8 +199,9 @@ module sj_cm_contract
     `SJ_CONTRACT(cm_while_waiting, !cts_eg_valid || waiting_q)
     `SJ_CONTRACT(cm_beside_recomb, !recomb_done || cts_eg_valid)
     `SJ_CONTRACT(cm_fields, !recomb_done || fields_match)
-    `SJ_CONTRACT(cm_fail_with_pair, !recomb_done || !expect_fail_q || merged_fail)
-    `SJ_CONTRACT(cm_data, !recomb_done || merged_fail || cts_eg_piece.data == expect_data_q)
+    `SJ_CONTRACT(
+        cm_data,
+        !recomb_done || merged_fail || !expect_found_q || cts_eg_piece.data == expect_data_q)
   end
 
 endmodule
