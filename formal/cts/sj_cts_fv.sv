@@ -373,7 +373,7 @@ module sj_cts_fv
       failed_pair_out :
       cover (cm_out && u_cm_contract.expect_fail_q
           && (cts_eg_piece.fail || ((Lanes > 1) && seq_cts_piece[0].fail)));
-      credit_back : cover (cts_seq_credit && recomb_waiting);
+      credit_back : cover (cts_seq_credit && stage_q == 3'd1);
     end
   end
 
