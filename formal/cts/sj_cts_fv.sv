@@ -82,29 +82,41 @@ module sj_cts_fv
   logic [Lanes-1:0] lane_tail;
   logic hold_seen;
   logic [IndexW-1:0] hold_index;
+  logic [CtxW-1:0] hold_ctx;
+  logic hold_fail;
   logic tail_seen;
   logic [IndexW-1:0] tail_index;
   logic [CtxW-1:0] tail_ctx;
+  logic tail_fail;
+  logic tail_chunk_last;
   logic recomb_seen;
   logic handshake;
 
   always_comb begin
-    hold_seen  = 1'b0;
+    hold_seen = 1'b0;
     hold_index = '0;
-    tail_seen  = 1'b0;
+    hold_ctx = '0;
+    hold_fail = 1'b0;
+    tail_seen = 1'b0;
     tail_index = '0;
-    tail_ctx   = '0;
+    tail_ctx = '0;
+    tail_fail = 1'b0;
+    tail_chunk_last = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_hold[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].hold;
       lane_tail[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].tail;
       if (lane_hold[lane]) begin
         hold_seen  = 1'b1;
         hold_index = seq_cts_piece[lane].ctx[IndexW-1:0];
+        hold_ctx   = seq_cts_piece[lane].ctx;
+        hold_fail  = seq_cts_piece[lane].fail;
       end
       if (lane_tail[lane]) begin
-        tail_seen  = 1'b1;
+        tail_seen = 1'b1;
         tail_index = seq_cts_piece[lane].ctx[IndexW-1:0];
-        tail_ctx   = seq_cts_piece[lane].ctx;
+        tail_ctx = seq_cts_piece[lane].ctx;
+        tail_fail = seq_cts_piece[lane].fail;
+        tail_chunk_last = seq_cts_piece[lane].chunk_last;
       end
     end
     recomb_seen = seq_cts_valid[0] && seq_cts_piece[0].recomb;
@@ -313,7 +325,8 @@ module sj_cts_fv
     other_chunk = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (seq_cts_valid[lane] && seq_cts_piece[lane].ctx != stage_ctx_q
-          && seq_cts_piece[lane].chunk_last) begin
+          && seq_cts_piece[lane].chunk_last && !seq_cts_piece[lane].hold
+          && !seq_cts_piece[lane].tail && !seq_cts_piece[lane].recomb) begin
         other_chunk = 1'b1;
       end
     end
@@ -326,7 +339,7 @@ module sj_cts_fv
     end else begin
       case (stage_q)
         3'd0: begin
-          if (hold_seen && !tail_seen && !seq_cts_piece[0].fail) begin
+          if (hold_seen && !tail_seen && !hold_fail) begin
             stage_q <= 3'd1;
           end
         end
@@ -338,8 +351,7 @@ module sj_cts_fv
           end
         end
         3'd2: begin
-          if (tail_seen && tail_ctx == stage_ctx_q && seq_cts_piece[0].chunk_last
-              && !seq_cts_piece[0].fail) begin
+          if (tail_seen && tail_ctx == stage_ctx_q && tail_chunk_last && !tail_fail) begin
             stage_q <= 3'd3;
           end
         end
@@ -359,7 +371,7 @@ module sj_cts_fv
 
   always_ff @(posedge clk) begin
     if (stage_q == '0 && hold_seen) begin
-      stage_ctx_q <= seq_cts_piece[0].ctx;
+      stage_ctx_q <= hold_ctx;
     end
   end
 
@@ -374,6 +386,27 @@ module sj_cts_fv
       cover (cm_out && u_cm_contract.expect_fail_q
           && (cts_eg_piece.fail || ((Lanes > 1) && seq_cts_piece[0].fail)));
       credit_back : cover (cts_seq_credit && stage_q == 3'd1);
+    end
+  end
+
+  // Two lanes: a held block and its tail in one group
+  if (Lanes > 1) begin : g_one_group
+    logic same_group_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        same_group_q <= 1'b0;
+      end else if (tail_seen) begin
+        same_group_q <= hold_seen && !hold_fail && !tail_fail;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        pair_in_one_group :
+        cover (same_group_q && cm_out && !cts_eg_piece.fail && !seq_cts_piece[0].fail
+            && cts_eg_piece.data != '0);
+      end
     end
   end
 
