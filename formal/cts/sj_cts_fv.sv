@@ -210,7 +210,6 @@ module sj_cts_fv
     end
   end
 
-
   // Helpers for induction. They tie the unit's flops to the contracts'
   // shadow state: the parked bits and the newest steal record of every
   // parked context, and each stage of the one pair out.
@@ -238,7 +237,7 @@ module sj_cts_fv
     offered = dut.join_fail ? '0 : dut.join_block;
   end
 
-  // The control task leaves them out, so that its bug has to show in a
+  // The control tasks leave them out, so that each bug has to show in a
   // contract property
   if (Helpers) begin : g_helpers
     always_comb begin
