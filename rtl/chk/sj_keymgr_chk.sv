@@ -9,6 +9,7 @@ module sj_keymgr_chk
     input logic                        rst_n,
     input logic                        km_reg_ready,
     input logic                        reg_km_load_start,
+    input load_cmd_t                   reg_km_load_cmd,
     input logic                        km_reg_load_busy,
     input logic                        km_reg_load_done,
     input load_result_e                km_reg_load_result,
@@ -30,6 +31,7 @@ module sj_keymgr_chk
     input logic                        load_take,
     input load_result_e                start_refusal,
     input logic                        engine_start,
+    input logic         [   SlotW-1:0] ld_slot_q,
     input logic                        load_commit,
     input logic                        load_write,
     input logic                        zero_write,
@@ -55,6 +57,8 @@ module sj_keymgr_chk
   logic row_write_prev_q;
   logic [SlotIdxW-1:0] row_addr_prev_q;
   logic [SlotW-1:0] zero_slot_prev_q;
+  logic start_allowed_prev_q;
+  logic [WrappedMaxWords*32-1:0] wrapped_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,19 +67,32 @@ module sj_keymgr_chk
       row_write_prev_q <= 1'b0;
       row_addr_prev_q <= '0;
       zero_slot_prev_q <= '0;
+      start_allowed_prev_q <= 1'b0;
+      wrapped_prev_q <= '0;
     end else begin
       slot_state_prev_q <= slot_state_q;
       load_commit_prev_q <= load_commit;
       row_write_prev_q <= row_write;
       row_addr_prev_q <= row_addr;
       zero_slot_prev_q <= reg_km_zero_slot;
+      start_allowed_prev_q <= load_take && start_refusal == LoadNone;
+      wrapped_prev_q <= reg_km_load_cmd.wrapped;
     end
   end
 
-  // The flattened start condition of the engine and the refusal chain
+  // Registered engine start
   engine_start_matches_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_start == start_allowed_prev_q);
+
+  engine_start_into_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_start == (load_take && start_refusal == LoadNone));
+    engine_start |-> 32'(ld_slot_q) < NumSlots && !slot_state_q[ld_slot_q[SlotIdxW-1:0]].valid
+        && !slot_state_q[ld_slot_q[SlotIdxW-1:0]].closing);
+
+  // The engine reads the wrapped words a cycle after the checks
+  wrapped_held_into_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_start |-> reg_km_load_cmd.wrapped == wrapped_prev_q);
 
   // Ready
   ready_stays_high :

@@ -1,11 +1,11 @@
 // Key slots: the K, K_T and reverse-material RAMs, each with one reader, the
 // slot state flops, the load path and the zeroize path. A load checks the
-// command, unwraps the key in sj_keymgr_unwrap and writes the three rows in
-// one cycle as it sets the slot valid. A zeroize marks the slot closing at
-// once, waits out the lanes and then writes zeros, with priority over a load
-// that wants the write port in the same cycle. In the next cycle every read
-// port without a read of its own reads the zeroed row, which clears the word
-// the RAM holds at its output.
+// command as it is taken, starts sj_keymgr_unwrap from a flop in the next
+// cycle and writes the three rows in one cycle as it sets the slot valid. A
+// zeroize marks the slot closing at once, waits out the lanes and then writes
+// zeros, with priority over a load that wants the write port in the same
+// cycle. In the next cycle every read port without a read of its own reads
+// the zeroed row, which clears the word the RAM holds at its output.
 module sj_keymgr
   import sj_pkg::*;
 #(
@@ -55,6 +55,7 @@ module sj_keymgr
 
   typedef enum logic [1:0] {
     LdIdle,
+    LdStart,
     LdRun,
     LdFinish
   } ld_state_e;
@@ -185,17 +186,20 @@ module sj_keymgr
   logic load_end;
   logic abort_clear_q;
 
-  // The start condition is the refusal chain flattened, because it enables
-  // every data register of the engine and arrives late from the register file.
-  assign engine_start = load_take && init_done_q && rot_kek_valid && start_in_range &&
-      !start_valid && !start_closing && start_size_ok;
+  // The start enables every data register of the engine, so it comes from
+  // the load state alone, a cycle after the checks. The engine reads the
+  // wrapped words in that cycle, which is safe because the register file
+  // applies no other write before the cycle after it.
+  assign engine_start = (ld_state_q == LdStart);
 
   // The row write and the engine clear come from flops alone, because the
   // zeroize command arrives late in the cycle. An abort clears the engine a
-  // cycle later. A zeroize of the slot that arrives in the write cycle still
-  // aborts the load, so the slot stays invalid and closing, and the zeroize
-  // overwrites the row.
-  assign load_abort = (ld_state_q == LdRun) && zero_take && (reg_km_zero_slot == ld_slot_q);
+  // cycle later, also when it meets the start cycle and the engine has just
+  // taken the key. A zeroize of the slot that arrives in the write cycle
+  // still aborts the load, so the slot stays invalid and closing, and the
+  // zeroize overwrites the row.
+  assign load_abort = ((ld_state_q == LdStart) || (ld_state_q == LdRun)) && zero_take &&
+      (reg_km_zero_slot == ld_slot_q);
   assign load_write = (ld_state_q == LdRun) && engine_ready &&
       (engine_result == LoadOk) && !zero_write;
   assign load_commit = load_write && !load_abort;
@@ -216,7 +220,7 @@ module sj_keymgr
       .start        (engine_start),
       .start_kek    (rot_kek),
       .start_wrapped(reg_km_load_cmd.wrapped),
-      .start_key256 (reg_km_load_cmd.key256),
+      .start_key256 (ld_key256_q),
       .clear        (engine_clear),
       .ready        (engine_ready),
       .result       (engine_result),
@@ -239,7 +243,15 @@ module sj_keymgr
             ld_slot_q   <= reg_km_load_cmd.slot;
             ld_key256_q <= reg_km_load_cmd.key256;
             ld_result_q <= start_refusal;
-            ld_state_q  <= engine_start ? LdRun : LdFinish;
+            ld_state_q  <= (start_refusal == LoadNone) ? LdStart : LdFinish;
+          end
+        end
+        LdStart: begin
+          if (load_abort) begin
+            ld_result_q <= LoadAborted;
+            ld_state_q  <= LdFinish;
+          end else begin
+            ld_state_q <= LdRun;
           end
         end
         LdRun: begin
