@@ -726,19 +726,41 @@ that was valid and not closing when it was read, so an idle port shows zeros
 whatever word its RAM still holds at the output. Each half of the key has
 its own gate flop, and the upper half also requires an XTS-AES-256 slot
 (the upper half of a 128-bit slot's row is zero), so that no flop drives
-more than 128 gates on the way to the output port. A load checks the command,
-then unwraps in an iterative AES-256 inverse cipher at two cycles a round,
-whose round keys run backward from the last two KEK round keys found by one
-forward expansion per load. The same key step then expands K into the
-reverse material. A load takes 745 cycles for XTS-AES-128 and 1447 for
-XTS-AES-256. A zeroize marks the slot closing at once and writes zeros after
+more than 128 gates on the way to the output port.
+
+A load checks the command in the cycle the register file's pulse arrives.
+The check result, the slot and the key size go into flops, and the load
+state leaves idle at once, for a start state when every check passed or for
+done with the refusal code. The start state alone starts the unwrap engine
+in the next cycle, so the engine's load enables, which reach about 1,500
+flops, fan out from a register and not from the command port. In that cycle
+the engine takes ``rot_kek`` and the wrapped words, which the register file
+cannot change before the cycle after it. The engine unwraps in an iterative
+AES-256 inverse cipher at two cycles a round, whose round keys run backward
+from the last two KEK round keys found by one forward expansion per load.
+The same key step then expands K into the reverse material. A load takes
+746 cycles for XTS-AES-128 and 1448 for XTS-AES-256, counting the start
+cycle.
+
+A zeroize marks the slot closing at once and writes zeros after
 ``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit. The
 RAMs keep the last word read at their outputs, so in the cycle after the
 write each port that has no read of its own reads the zeroed row, and the
-zeroize is done 38 cycles after its start. The unwrap engine clears every
-register that held key material or KEK round keys when a load ends, whatever
-its result. A zeroize of the slot being loaded aborts the load at once, and
-the engine is cleared in the next cycle. The row write and the engine clear
+zeroize is done 38 cycles after its start.
+
+The start cycle changes no outcome of a load that meets a zeroize. A zeroize
+of the slot that is taken in the same cycle as the load is seen by the
+checks, which refuse the load as occupied. From the start cycle on, the load
+state holds the slot and a zeroize of it aborts the load. One taken in the
+start cycle itself lets the engine take the key, which the abort clears in
+the next cycle like any other. A second load cannot meet the first, because
+the load busy bit is high from the cycle after the command and the register
+file refuses the next command.
+
+The unwrap engine clears every register that held key material or KEK
+round keys when a load ends, whatever its result. A zeroize of the slot
+being loaded aborts the load at once, and the engine is cleared in the next
+cycle. The row write and the engine clear
 are driven from flops only, because the zeroize command arrives late in the
 cycle from the register file. A zeroize that arrives in the very cycle of the
 row write therefore lets the write happen, but the load still reports

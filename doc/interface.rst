@@ -506,6 +506,9 @@ the slot left empty:
 
 A successful load makes the slot valid and changes its generation. No
 register ever returns key material, and the staging registers read as zero.
+The load reads ``rot_kek`` one cycle after it checks ``rot_kek_valid``, so
+``rot_kek`` must hold its value for at least one cycle after
+``rot_kek_valid`` falls.
 
 A zeroize marks the slot closing at once, so every unit that reads its key
 from then on fails. It waits until every block that read the key earlier
