@@ -734,8 +734,9 @@ state leaves idle at once, for a start state when every check passed or for
 done with the refusal code. The start state alone starts the unwrap engine
 in the next cycle, so the engine's load enables, which reach about 1,500
 flops, fan out from a register and not from the command port. In that cycle
-the engine takes ``rot_kek`` and the wrapped words, which the register file
-cannot change before the cycle after it. The engine unwraps in an iterative
+the engine takes ``rot_kek`` and the wrapped words. The register file cannot
+apply another write to the wrapped words before the next cycle, so they are
+still those of the command. The engine unwraps in an iterative
 AES-256 inverse cipher at two cycles a round, whose round keys run backward
 from the last two KEK round keys found by one forward expansion per load.
 The same key step then expands K into the reverse material. A load takes
@@ -760,12 +761,11 @@ file refuses the next command.
 The unwrap engine clears every register that held key material or KEK
 round keys when a load ends, whatever its result. A zeroize of the slot
 being loaded aborts the load at once, and the engine is cleared in the next
-cycle. The row write and the engine clear
-are driven from flops only, because the zeroize command arrives late in the
-cycle from the register file. A zeroize that arrives in the very cycle of the
-row write therefore lets the write happen, but the load still reports
-aborted, the slot stays invalid and closing, and the zero write overwrites
-the row.
+cycle. The row write and the engine clear are driven from flops only,
+because the zeroize command arrives late in the cycle from the register
+file. A zeroize that arrives in the very cycle of the row write therefore
+lets the write happen, but the load still reports aborted, the slot stays
+invalid and closing, and the zero write overwrites the row.
 
 Registers
 ~~~~~~~~~
