@@ -365,6 +365,24 @@ Test plan
        large build) while one-block and one-beat chunks of 16-byte rotation
        units and 32-byte linear units of 48 contexts (64 in the large
        build) run on both directions, I/Os taken in while the slot is empty
+   * - key commands that meet each other
+     - ``key_commands_meet``
+     - load and zeroize of one slot in both orders, load and load of one slot
+       and of two slots, and load and zeroize of two slots. The second
+       ``SLOT_CMD`` write completes 3 to 14 cycles after the first (3 is back
+       to back, the least one APB port allows), from 8 cycles before to 6
+       after the first command's done interrupt, and at a quarter, half and
+       three quarters of that command. The first load is good (both key
+       sizes) or refused (integrity, ``K`` equal to ``K_T``, wrong size), and
+       three load pairs follow a settled refusal of the same slot.
+       ``rot_kek_valid`` falls or rises from 3 cycles before to 3 cycles
+       after a load's write and in mid-load, and slot commands come in the
+       first cycle after reset and back to back at the first access after
+       ``km_ready``. Where a status read next to the second write shows
+       whether the first command was still running, the registers must match
+       the model for that case, and otherwise one of the two. Afterwards a
+       valid slot must encrypt a unit as OpenSSL does with the model's key,
+       and an empty slot must fail it with code 13
 
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
@@ -376,7 +394,8 @@ throughput tests, every stealing test, the command tests, the reset tests
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and
 ``regs``, ``scopes``, ``recommit_in_flight``, ``key_load``,
 ``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
-``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
+``new_io_after_carry``, ``random_start``, ``cts_reset_held`` and
+``key_commands_meet``.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in
