@@ -424,8 +424,8 @@ void zeroize_then_load(Env& env, bool key256, bool valid_before, bool other) {
   }
 }
 
-// Two loads from the same staging, the first of which may be refused by its size bit. The
-// refusal is set up by a settled load of the same slot beforehand when `refused` is given.
+// Two loads from the same staging, the first of which may be refused by its size bit. A
+// `refused` other than Good first gives the same slot a settled load refused for that cause.
 void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap refused) {
   const std::vector<uint32_t> slots = other ? std::vector<uint32_t>{kSlotA, kSlotB}
                                             : std::vector<uint32_t>{kSlotA};
@@ -463,8 +463,8 @@ void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap ref
   }
 }
 
-// rot_kek_valid changes `shift` cycles after the load's write takes effect. With the change at or
-// before the write the outcome is fixed; after it the specification leaves it open.
+// rot_kek_valid changes `shift` cycles after the load's write takes effect. A change at or
+// before the write fixes the outcome, and a later one leaves it open.
 void kek_edge(Env& env, bool fall, int64_t shift, Sweep& sweep) {
   const std::vector<uint32_t> slots = {kSlotA};
   LoadCmd load = make_load(env, kSlotA, env.chance(50), Wrap::Good);
