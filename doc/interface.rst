@@ -506,18 +506,52 @@ the slot left empty:
 
 A successful load makes the slot valid and changes its generation. No
 register ever returns key material, and the staging registers read as zero.
-The load reads ``rot_kek`` one cycle after it checks ``rot_kek_valid``, so
-``rot_kek`` must hold its value for at least one cycle after
-``rot_kek_valid`` falls.
+
+We count the cycles of a slot command from its command cycle, the cycle in
+which its ``SLOT_CMD`` write completes. A load runs its checks in the cycle
+after the command cycle, and that is the only cycle in which it samples
+``rot_kek_valid``. A load that has passed its checks runs to its end even
+when ``rot_kek_valid`` falls. The unwrap takes ``rot_kek`` and the words of
+``KEY_WRAP0`` to ``KEY_WRAP17`` two cycles after the command cycle, so
+``rot_kek`` must keep its value through the first cycle in which
+``rot_kek_valid`` is low. The next APB write completes three cycles after
+the command cycle at the earliest. Software may therefore rewrite the
+staging registers and ``KEY_LEN`` as soon as the ``SLOT_CMD`` write has
+completed, and the running load keeps the values it was started with.
 
 A zeroize marks the slot closing at once, so every unit that reads its key
 from then on fails. It waits until every block that read the key earlier
 has left the cipher lanes, writes zeros over the slot, makes it empty,
 changes its generation and sets ``ZERO_STATUS`` done, within 96 cycles of
-the command even under full traffic. A zeroize of a slot that is being
-loaded aborts the load (result 7). A load into a closing slot is refused
-(result 5). Load and zeroize have separate busy bits and do not wait for
-each other.
+the command even under full traffic. The slot is closing from the cycle
+after the zeroize's command cycle until the cycle in which zeros are written
+over it, and it is empty two cycles before ``ZERO_STATUS`` shows done.
+
+Load and zeroize have separate busy bits and do not wait for each other.
+When they meet on one slot, the load's result depends on the cycles below,
+where ``L`` and ``Z`` are the command cycles of the load and the zeroize.
+``E`` is the cycle in which the load ends, by writing the slot row or by the
+unwrap finding result 2 or 3. ``LOAD_STATUS`` shows busy clear and
+``IRQ_STATUS`` shows load done two cycles after ``E``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Load result
+   * - ``Z < L`` and the slot closing in cycle ``L + 1``
+     - 5
+   * - ``L < Z`` and the load refused by its checks
+     - the refusal code (4, 5, 6 or 8)
+   * - ``L < Z < E`` and the load past its checks
+     - 7, and the slot ends empty
+   * - ``Z >= E``
+     - the unwrap's own result (1, 2 or 3). After 1 the zeroize empties the
+       slot again
+
+A load issued after software has read ``ZERO_STATUS`` done, or
+``SLOT_STATE`` with closing clear, after the zeroize command finds the slot
+empty.
 
 Once ``ZERO_STATUS`` shows a zeroize done, no part of the slot's ``K``,
 ``K_T`` or reverse material, and none of their round keys, is left in any
@@ -552,8 +586,9 @@ Registers
 
 APB4 accesses are 32 bits wide. Every access takes exactly one wait state:
 ``pready`` is low in the first cycle of the access phase and high in the
-second, which carries ``prdata`` and ``pslverr``. A write takes effect at
-the end of that second cycle. ``pprot`` is
+second, which carries ``prdata`` and ``pslverr``. A read returns the
+register's value in the first cycle, and a write takes effect at the end of
+the second. ``pprot`` is
 ignored. ``PSLVERR`` is returned for an address with no register, a write to
 a read-only register, a command while the engine it needs is busy or not
 ready, a slot operation other than 1 or 2, and a write to a command register
@@ -639,7 +674,8 @@ Reserved bits read as zero.
    * - 0x0D4
      - ``ZERO_STATUS``
      - RO
-     - [0] busy, [1] done since the last command, [15:8] slot
+     - [0] busy, [1] done since the last zeroize command (a load command
+       leaves it), [15:8] slot
    * - 0x0D8
      - ``SLOT_SEL``
      - RW
