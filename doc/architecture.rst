@@ -755,8 +755,9 @@ checks, which refuse the load as occupied. From the start cycle on, the load
 state holds the slot and a zeroize of it aborts the load. One taken in the
 start cycle itself lets the engine take the key, which the abort clears in
 the next cycle like any other. A second load cannot meet the first, because
-the load busy bit is high from the cycle after the command and the register
-file refuses the next command.
+the load busy bit is high from the cycle after the key manager takes the
+command, before any access can decode another, and the register file
+refuses the next command.
 
 The unwrap engine clears every register that held key material or KEK
 round keys when a load ends, whatever its result. A zeroize of the slot
