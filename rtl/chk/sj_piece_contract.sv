@@ -1,0 +1,204 @@
+// Contract of the finished pieces, sj_xts_seq to sj_cts and sj_egress
+`include "sj_contract.svh"
+
+module sj_piece_contract
+  import sj_pkg::*;
+#(
+    parameter bit Assume = 1'b0,
+    parameter int Lanes = 1,
+    parameter int NumCtx = 64,
+    parameter bit Decrypt = 1'b0,
+    parameter int PlaceW = IoBytesW,
+    localparam int CreditW = $clog2(Lanes + 1),
+    localparam int IndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
+    localparam int CountW = $clog2(EgressDepth + 1) + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       [  Lanes-1:0] seq_cts_valid,
+    input seq_piece_t [  Lanes-1:0] seq_cts_piece,
+    input logic       [CreditW-1:0] eg_seq_credit,
+    input logic                     cts_seq_credit,
+
+    // One plaintext byte picked by a proof harness. Simulation ties
+    // track_valid low, because only a cipher model makes the check exact.
+    input logic              track_valid,
+    input logic [  CtxW-1:0] track_ctx,
+    input logic [PlaceW-1:0] track_place,
+    input logic [       7:0] track_plain,
+
+    output logic [Lanes-1:0][PlaceW-1:0] piece_place,
+    output logic [Lanes-1:0]             piece_held,
+    output logic [ CountW-1:0]           outstanding
+);
+
+  localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
+
+  logic [NumCtx-1:0][PlaceW-1:0] place_q;
+  logic [NumCtx-1:0] held_q;
+  logic due_q;
+  logic [CtxW-1:0] due_ctx_q;
+  logic [PlaceW-1:0] tail_place_q;
+  logic [PieceBytesW-1:0] tail_bytes_q;
+  logic recomb_q;
+  logic [CountW-1:0] outstanding_q;
+
+  logic [Lanes-1:0][IndexW-1:0] index;
+  logic [Lanes-1:0] tail_at;
+  logic [Lanes-1:0] plain_seen;
+  logic [NumCtx-1:0][PlaceW-1:0] place_d;
+  logic [NumCtx-1:0] held_d;
+  logic [CountW-1:0] sent;
+  logic [CountW-1:0] returned;
+  logic tail_now;
+  logic [CtxW-1:0] tail_ctx;
+  logic [PlaceW-1:0] tail_place;
+  logic [PieceBytesW-1:0] tail_bytes;
+
+  // Places and stealing state, lane by lane
+  always_comb begin
+    place_d = place_q;
+    held_d = held_q;
+    tail_now = 1'b0;
+    tail_ctx = '0;
+    tail_place = '0;
+    tail_bytes = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      index[lane] = IndexW'(seq_cts_piece[lane].ctx);
+      piece_held[lane] = held_d[index[lane]];
+      piece_place[lane] = place_d[index[lane]];
+      if (seq_cts_valid[lane] && seq_cts_piece[lane].recomb) begin
+        piece_place[lane] = tail_place_q - PlaceW'(BlockW / 8);
+      end
+      if (seq_cts_valid[lane] && !seq_cts_piece[lane].recomb) begin
+        place_d[index[lane]] = place_d[index[lane]] + PlaceW'(seq_cts_piece[lane].bytes);
+      end
+      if (seq_cts_valid[lane] && seq_cts_piece[lane].hold) begin
+        held_d[index[lane]] = 1'b1;
+      end
+      if (seq_cts_valid[lane] && seq_cts_piece[lane].tail) begin
+        held_d[index[lane]] = 1'b0;
+        tail_now = 1'b1;
+        tail_ctx = seq_cts_piece[lane].ctx;
+        tail_place = piece_place[lane];
+        tail_bytes = seq_cts_piece[lane].bytes;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_q <= '0;
+      held_q <= '0;
+      due_q <= 1'b0;
+      due_ctx_q <= '0;
+      tail_place_q <= '0;
+      tail_bytes_q <= '0;
+      recomb_q <= 1'b0;
+    end else begin
+      place_q <= place_d;
+      held_q <= held_d;
+      recomb_q <= seq_cts_valid[0] && seq_cts_piece[0].recomb;
+      if (tail_now) begin
+        due_q <= 1'b1;
+        due_ctx_q <= tail_ctx;
+        tail_place_q <= tail_place;
+        tail_bytes_q <= tail_bytes;
+      end else if (seq_cts_valid[0] && seq_cts_piece[0].recomb) begin
+        due_q <= 1'b0;
+      end
+    end
+  end
+
+  // Credits. Pieces sent and not yet returned, counting this cycle's pieces
+  // but not this cycle's returns.
+  always_comb begin
+    sent = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sent = sent + CountW'(seq_cts_valid[lane]);
+    end
+    returned = CountW'(eg_seq_credit) + CountW'(cts_seq_credit);
+  end
+
+  assign outstanding = outstanding_q + sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + sent - returned;
+    end
+  end
+
+  `SJ_CONTRACT(credit_bound, outstanding <= CountW'(EgressDepth))
+
+  // Unit-level form of no plaintext. Every piece but a tail carries a lane
+  // output or zeros, so the picked byte never leaves with its own value.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [PlaceW-1:0] offset;
+      logic [PlaceW-1:0] tail_offset;
+      logic [BlockW-1:0] data;
+      data = seq_cts_piece[lane].data;
+      offset = track_place - piece_place[lane];
+      tail_offset = track_place - tail_place_q;
+      plain_seen[lane] = 1'b0;
+      if (track_valid && seq_cts_valid[lane] && (seq_cts_piece[lane].ctx == track_ctx)
+          && !seq_cts_piece[lane].tail && !seq_cts_piece[lane].fail) begin
+        if (seq_cts_piece[lane].recomb) begin
+          if (tail_offset < PlaceW'(tail_bytes_q)) begin
+            plain_seen[lane] = data[8*tail_offset[3:0]+:8] == track_plain;
+          end else if ((offset >= PlaceW'(tail_bytes_q)) && (offset < PlaceW'(FullBytes))) begin
+            plain_seen[lane] = data[8*offset[3:0]+:8] == track_plain;
+          end
+        end else if (offset < PlaceW'(seq_cts_piece[lane].bytes)) begin
+          plain_seen[lane] = data[8*offset[3:0]+:8] == track_plain;
+        end
+      end
+    end
+  end
+
+  // Piece by piece
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic valid;
+    seq_piece_t piece;
+
+    assign valid = seq_cts_valid[lane];
+    assign piece = seq_cts_piece[lane];
+    assign tail_at[lane] = valid && piece.tail;
+
+    `SJ_CONTRACT(ctx_in_range, !valid || (int'(piece.ctx) < NumCtx))
+    `SJ_CONTRACT(bytes_in_range, !valid || ((piece.bytes != '0) && (piece.bytes <= FullBytes)))
+    `SJ_CONTRACT(one_kind, !valid || ((32'(piece.hold) + 32'(piece.tail) + 32'(piece.recomb)) <= 1))
+    `SJ_CONTRACT(hold_full, !valid || !(piece.hold || piece.recomb) || (piece.bytes == FullBytes))
+    `SJ_CONTRACT(tail_short, !valid || !piece.tail || (piece.bytes != FullBytes))
+    `SJ_CONTRACT(short_fails, !valid || piece.tail || (piece.bytes == FullBytes) || piece.fail)
+    `SJ_CONTRACT(fail_is_zero, !valid || !piece.fail || (piece.data == '0))
+    `SJ_CONTRACT(hold_not_last, !valid || !(piece.hold || piece.recomb) || !piece.chunk_last)
+
+    // Held block, tail, then recombined block
+    `SJ_CONTRACT(hold_once, !valid || !piece.hold || !piece_held[lane])
+    `SJ_CONTRACT(tail_after_hold, !valid || !piece.tail || piece_held[lane])
+    `SJ_CONTRACT(hold_meets_tail, !valid || piece.tail || piece.recomb || !piece_held[lane])
+    `SJ_CONTRACT(recomb_after_tail, !valid || !piece.recomb || (due_q && (piece.ctx == due_ctx_q)))
+    `SJ_CONTRACT(nothing_before_recomb, !valid || !due_q || piece.recomb)
+
+    if (!Decrypt) begin : g_write
+      `SJ_CONTRACT(no_plaintext, !plain_seen[lane])
+    end
+
+    if (lane == 0) begin : g_first
+      if (Lanes == 1) begin : g_gap
+        `SJ_CONTRACT(recomb_gap, !valid || !recomb_q)
+      end
+    end else begin : g_other
+      `SJ_CONTRACT(lanes_fill, !valid || seq_cts_valid[lane-1])
+      `SJ_CONTRACT(one_ctx, !valid || (piece.ctx == seq_cts_piece[0].ctx))
+      `SJ_CONTRACT(recomb_alone, !valid || !(seq_cts_valid[0] && seq_cts_piece[0].recomb))
+      `SJ_CONTRACT(recomb_lane_zero, !valid || !piece.recomb)
+      `SJ_CONTRACT(tail_ends_group, !valid || !tail_at[lane-1])
+    end
+  end
+
+endmodule
