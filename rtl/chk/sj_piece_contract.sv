@@ -45,6 +45,7 @@ module sj_piece_contract
   logic [CountW-1:0] outstanding_q;
 
   logic [Lanes-1:0][IndexW-1:0] index;
+  logic [Lanes-1:0] known;
   logic [Lanes-1:0] tail_at;
   logic [Lanes-1:0] plain_seen;
   logic [NumCtx-1:0][PlaceW-1:0] place_d;
@@ -66,18 +67,19 @@ module sj_piece_contract
     tail_bytes = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       index[lane] = IndexW'(seq_cts_piece[lane].ctx);
+      known[lane] = seq_cts_valid[lane] && (int'(seq_cts_piece[lane].ctx) < NumCtx);
       piece_held[lane] = held_d[index[lane]];
       piece_place[lane] = place_d[index[lane]];
       if (seq_cts_valid[lane] && seq_cts_piece[lane].recomb) begin
         piece_place[lane] = tail_place_q - PlaceW'(BlockW / 8);
       end
-      if (seq_cts_valid[lane] && !seq_cts_piece[lane].recomb) begin
+      if (known[lane] && !seq_cts_piece[lane].recomb) begin
         place_d[index[lane]] = place_d[index[lane]] + PlaceW'(seq_cts_piece[lane].bytes);
       end
-      if (seq_cts_valid[lane] && seq_cts_piece[lane].hold) begin
+      if (known[lane] && seq_cts_piece[lane].hold) begin
         held_d[index[lane]] = 1'b1;
       end
-      if (seq_cts_valid[lane] && seq_cts_piece[lane].tail) begin
+      if (known[lane] && seq_cts_piece[lane].tail) begin
         held_d[index[lane]] = 1'b0;
         tail_now = 1'b1;
         tail_ctx = seq_cts_piece[lane].ctx;
@@ -133,6 +135,15 @@ module sj_piece_contract
 
   `SJ_CONTRACT(credit_bound, outstanding <= CountW'(EgressDepth))
 
+  function automatic logic [7:0] byte_at(input logic [BlockW-1:0] data, input logic [3:0] pick);
+    byte_at = '0;
+    for (int index = 0; index < BlockW / 8; index++) begin
+      if (pick == 4'(index)) begin
+        byte_at = data[8*index+:8];
+      end
+    end
+  endfunction
+
   // Unit-level form of no plaintext. Every piece but a tail carries a lane
   // output or zeros, so the picked byte never leaves with its own value.
   always_comb begin
@@ -148,12 +159,12 @@ module sj_piece_contract
           && !seq_cts_piece[lane].tail && !seq_cts_piece[lane].fail) begin
         if (seq_cts_piece[lane].recomb) begin
           if (tail_offset < PlaceW'(tail_bytes_q)) begin
-            plain_seen[lane] = data[8*tail_offset[3:0]+:8] == track_plain;
+            plain_seen[lane] = byte_at(data, tail_offset[3:0]) == track_plain;
           end else if ((offset >= PlaceW'(tail_bytes_q)) && (offset < PlaceW'(FullBytes))) begin
-            plain_seen[lane] = data[8*offset[3:0]+:8] == track_plain;
+            plain_seen[lane] = byte_at(data, offset[3:0]) == track_plain;
           end
         end else if (offset < PlaceW'(seq_cts_piece[lane].bytes)) begin
-          plain_seen[lane] = data[8*offset[3:0]+:8] == track_plain;
+          plain_seen[lane] = byte_at(data, offset[3:0]) == track_plain;
         end
       end
     end
@@ -168,7 +179,10 @@ module sj_piece_contract
     assign piece = seq_cts_piece[lane];
     assign tail_at[lane] = valid && piece.tail;
 
-    `SJ_CONTRACT(ctx_in_range, !valid || (int'(piece.ctx) < NumCtx))
+    // A chunk for a context out of range passes as failed pieces under its
+    // own number
+    `SJ_CONTRACT(unknown_ctx_fails, !valid || known[lane]
+                 || (piece.fail && !(piece.hold || piece.tail || piece.recomb)))
     `SJ_CONTRACT(bytes_in_range, !valid || ((piece.bytes != '0) && (piece.bytes <= FullBytes)))
     `SJ_CONTRACT(one_kind, !valid || ((32'(piece.hold) + 32'(piece.tail) + 32'(piece.recomb)) <= 1))
     `SJ_CONTRACT(hold_full, !valid || !(piece.hold || piece.recomb) || (piece.bytes == FullBytes))
@@ -178,9 +192,9 @@ module sj_piece_contract
     `SJ_CONTRACT(hold_not_last, !valid || !(piece.hold || piece.recomb) || !piece.chunk_last)
 
     // Held block, tail, then recombined block
-    `SJ_CONTRACT(hold_once, !valid || !piece.hold || !piece_held[lane])
-    `SJ_CONTRACT(tail_after_hold, !valid || !piece.tail || piece_held[lane])
-    `SJ_CONTRACT(hold_meets_tail, !valid || piece.tail || piece.recomb || !piece_held[lane])
+    `SJ_CONTRACT(hold_once, !known[lane] || !piece.hold || !piece_held[lane])
+    `SJ_CONTRACT(tail_after_hold, !known[lane] || !piece.tail || piece_held[lane])
+    `SJ_CONTRACT(hold_meets_tail, !known[lane] || piece.tail || piece.recomb || !piece_held[lane])
     `SJ_CONTRACT(recomb_after_tail, !valid || !piece.recomb || (due_q && (piece.ctx == due_ctx_q)))
     `SJ_CONTRACT(nothing_before_recomb, !valid || !due_q || piece.recomb)
 
