@@ -10,7 +10,8 @@ module sj_xts_seq_fv
     localparam int IndexW = $clog2(NumCtx),
     localparam int PlaceW = 8,
     localparam int CreditW = $clog2(Lanes + 1),
-    localparam int CountW = 5
+    localparam int CountW = 5,
+    localparam int IndexCountW = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,10 +28,10 @@ module sj_xts_seq_fv
 
     // Units outside the data path
     input logic                               twk_seq_tq_valid,
-    input tweak_ent_t                         twk_seq_tq,
+    input tweak_ent_t                         twk_seq_tq_free,
     input logic                               twk_seq_init_valid,
     input logic       [           CtxW-1:0]   twk_seq_init_ctx,
-    input tweak_rec_t                         twk_seq_init_rec,
+    input tweak_rec_t                         twk_seq_init_free,
     input key_rsp_t                           km_seq_key,
     input logic       [          NumNs-1:0]   scope_seq_enable,
     input logic       [          NumNs-1:0][EpochW-1:0] scope_seq_epoch,
@@ -45,9 +46,9 @@ module sj_xts_seq_fv
     input logic        [CreditW-1:0] eg_seq_credit,
 
     // Tracked byte
-    input logic [  CtxW-1:0] track_ctx,
-    input logic [PlaceW-1:0] track_place,
-    input logic [       7:0] track_value
+    input logic [       CtxW-1:0] track_ctx,
+    input logic [IndexCountW-1:0] track_index,
+    input logic [            7:0] track_value
 );
 
   localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
@@ -59,6 +60,8 @@ module sj_xts_seq_fv
   end
 
   // Design under test
+  tweak_ent_t                         twk_seq_tq;
+  tweak_rec_t                         twk_seq_init_rec;
   logic                               seq_ing_ready;
   piece_t     [Lanes-1:0]             ing_seq_piece;
   logic                               seq_twk_tq_ready;
@@ -166,7 +169,9 @@ module sj_xts_seq_fv
   );
 
   // Contracts the sequencer drives
+  logic track_in_q;
   logic [Lanes-1:0][PlaceW-1:0] piece_place;
+  logic [Lanes-1:0][IndexCountW-1:0] piece_index;
   logic [Lanes-1:0] piece_held;
   logic [$clog2(EgressDepth + 1)+1:0] outstanding;
 
@@ -185,7 +190,8 @@ module sj_xts_seq_fv
       .Lanes  (Lanes),
       .NumCtx (NumCtx),
       .Decrypt(Decrypt),
-      .PlaceW (PlaceW)
+      .PlaceW (PlaceW),
+      .PieceCountW(IndexCountW)
   ) u_piece_contract (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -195,25 +201,28 @@ module sj_xts_seq_fv
       .cts_seq_credit(cts_seq_credit),
       .track_valid   (1'b1),
       .track_ctx     (track_ctx),
-      .track_place   (track_place),
+      .track_piece   (track_index),
+      .track_offset  (4'd0),
       .track_plain   (track_value),
       .piece_place   (piece_place),
+      .piece_index   (piece_index),
       .piece_held    (piece_held),
       .outstanding   (outstanding)
   );
 
-  // Tracked byte, fixed from the start
-  logic [CtxW+PlaceW+7:0] track_prev_q;
+  // Tracked piece, picked by its context and its index in the context's
+  // stream, and fixed from the start
+  logic [CtxW+IndexCountW+7:0] track_prev_q;
 
   always_ff @(posedge clk) begin
-    track_prev_q <= {track_ctx, track_place, track_value};
+    track_prev_q <= {track_ctx, track_index, track_value};
   end
 
   always_comb begin
     assume (int'(track_ctx) < NumCtx);
     assume (track_value != 8'd0);
     if (!start_q) begin
-      assume (track_prev_q == {track_ctx, track_place, track_value});
+      assume (track_prev_q == {track_ctx, track_index, track_value});
     end
   end
 
@@ -222,25 +231,24 @@ module sj_xts_seq_fv
     assume (rst_n == !start_q);
   end
 
-  // Group input. Every byte is zero but the tracked one.
+  // Group input. Every byte is zero but byte 0 of the tracked piece. Every
+  // data operation of the sequencer treats all byte lanes alike, so byte 0
+  // stands for any byte of a block.
   logic group_fire;
   logic in_chunk_q;
   logic [CtxW-1:0] chunk_ctx_q;
   logic [NumCtx-1:0] in_held_q;
-  logic [NumCtx-1:0][PlaceW-1:0] in_place_q;
+  logic [IndexCountW-1:0] in_count_q;
   logic [IndexW-1:0] group_index;
-  logic [PlaceW-1:0] group_place;
-  logic [PlaceW-1:0] group_offset;
   logic group_known;
+  logic group_in_track_ctx;
   logic group_has_track;
 
   assign group_fire = ing_seq_valid && seq_ing_ready;
   assign group_index = IndexW'(ing_seq_group.ctx);
   assign group_known = int'(ing_seq_group.ctx) < NumCtx;
-  assign group_place = in_place_q[group_index];
-  assign group_offset = track_place - group_place;
-  assign group_has_track = ing_seq_lane_valid[0] && (ing_seq_group.ctx == track_ctx)
-      && (group_offset < PlaceW'(piece_bytes));
+  assign group_in_track_ctx = ing_seq_lane_valid[0] && (ing_seq_group.ctx == track_ctx);
+  assign group_has_track = group_in_track_ctx && (in_count_q == track_index);
 
   always_comb begin
     ing_seq_piece[0] = '0;
@@ -249,11 +257,7 @@ module sj_xts_seq_fv
     ing_seq_piece[0].hold = piece_hold;
     ing_seq_piece[0].tail = piece_tail;
     ing_seq_piece[0].out_last = piece_out_last;
-    for (int index = 0; index < BlockW / 8; index++) begin
-      if (group_has_track && (group_offset[3:0] == 4'(index))) begin
-        ing_seq_piece[0].data[8*index+:8] = track_value;
-      end
-    end
+    ing_seq_piece[0].data[7:0] = group_has_track ? track_value : 8'd0;
   end
 
   // Piece group contract, held here until the ingress checker is there
@@ -272,7 +276,7 @@ module sj_xts_seq_fv
         assume (!piece_hold || !piece_out_last);
         assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
         assume (piece_tail == (group_known && in_held_q[group_index]));
-        assume (int'(group_place) + int'(piece_bytes) < (1 << PlaceW));
+        assume (!group_in_track_ctx || (in_count_q != '1));
       end else begin
         assume (!(piece_hold || piece_tail || piece_out_last));
       end
@@ -284,22 +288,27 @@ module sj_xts_seq_fv
       in_chunk_q <= 1'b0;
       chunk_ctx_q <= '0;
       in_held_q <= '0;
-      in_place_q <= '0;
+      in_count_q <= '0;
     end else if (group_fire) begin
       in_chunk_q <= !ing_seq_group.chunk_last;
       chunk_ctx_q <= ing_seq_group.ctx;
       if (ing_seq_lane_valid[0] && group_known) begin
         in_held_q[group_index] <= piece_hold;
-        in_place_q[group_index] <= group_place + PlaceW'(piece_bytes);
+      end
+      if (group_in_track_ctx) begin
+        in_count_q <= in_count_q + 1'b1;
       end
     end
   end
 
-  // Tweak queue, record initialisation and keys are free, with every tweak
-  // zero. The cut cipher cancels a tweak anyway.
+  // Tweak queue, record initialisation and keys are free, but every tweak is
+  // zero. The cut cipher cancels a tweak anyway, and a constant zero keeps
+  // 128-bit tweaks out of the solver.
   always_comb begin
-    assume (twk_seq_tq.tweak == '0);
-    assume (twk_seq_init_rec.tweak == '0);
+    twk_seq_tq = twk_seq_tq_free;
+    twk_seq_tq.tweak = '0;
+    twk_seq_init_rec = twk_seq_init_free;
+    twk_seq_init_rec.tweak = '0;
     assume (int'(twk_seq_init_ctx) < NumCtx);
   end
 
@@ -312,7 +321,9 @@ module sj_xts_seq_fv
   logic [CtxW-1:0] tail_ctx_q;
   logic [BlockW-1:0] tail_data_q;
   logic [PieceBytesW-1:0] tail_bytes_q;
+  logic tail_fail_q;
   logic [BlockW-1:0] held_data_q;
+  logic held_fail_q;
   logic [BlockW-1:0] join_block;
   logic [CountW-1:0] hold_credit_q;
   logic [CountW-1:0] eg_credit_q;
@@ -329,8 +340,9 @@ module sj_xts_seq_fv
   always_comb begin
     if (cts_seq_recomb_valid) begin
       assume (offer_due_q);
+      assume (cts_seq_recomb_fail || !tail_fail_q);
       assume (cts_seq_recomb_fail || (tail_ctx_q != track_ctx)
-          || (cts_seq_recomb_block == join_block));
+          || (!held_fail_q && (cts_seq_recomb_block == join_block)));
     end
     if (offer_prev_q) begin
       assume (cts_seq_recomb_valid);
@@ -358,9 +370,11 @@ module sj_xts_seq_fv
       tail_ctx_q   <= seq_cts_piece[0].ctx;
       tail_data_q  <= seq_cts_piece[0].data;
       tail_bytes_q <= seq_cts_piece[0].bytes;
+      tail_fail_q  <= seq_cts_piece[0].fail;
     end
     if (seq_cts_valid[0] && seq_cts_piece[0].hold && (seq_cts_piece[0].ctx == track_ctx)) begin
       held_data_q <= seq_cts_piece[0].data;
+      held_fail_q <= seq_cts_piece[0].fail;
     end
   end
 
@@ -385,9 +399,6 @@ module sj_xts_seq_fv
   end
 
   // The tracked byte's piece as it went in
-  logic track_in_q;
-  logic track_out_q;
-  logic [PlaceW-1:0] track_start_q;
   logic [PieceBytesW-1:0] track_bytes_q;
   logic track_hold_q;
   logic track_tail_q;
@@ -404,7 +415,6 @@ module sj_xts_seq_fv
 
   always_ff @(posedge clk) begin
     if (group_fire && group_has_track) begin
-      track_start_q <= group_place;
       track_bytes_q <= piece_bytes;
       track_hold_q  <= piece_hold;
       track_tail_q  <= piece_tail;
@@ -416,40 +426,32 @@ module sj_xts_seq_fv
   // And as it leaves
   seq_piece_t out;
   logic out_valid;
-  logic [PlaceW-1:0] out_offset;
+  logic [IndexCountW-1:0] out_count_q;
+  logic out_in_track_ctx;
   logic out_has_track;
   logic [7:0] out_byte;
   logic [7:0] out_expect;
 
   assign out = seq_cts_piece[0];
   assign out_valid = seq_cts_valid[0];
-  assign out_offset = track_place - piece_place[0];
-  assign out_has_track = out_valid && !out.recomb && (out.ctx == track_ctx)
-      && (out_offset < PlaceW'(out.bytes));
-  always_comb begin
-    out_byte = '0;
-    for (int index = 0; index < BlockW / 8; index++) begin
-      if (out_offset[3:0] == 4'(index)) begin
-        out_byte = out.data[8*index+:8];
-      end
-    end
-  end
+  assign out_in_track_ctx = out_valid && !out.recomb && (out.ctx == track_ctx);
+  assign out_has_track = out_in_track_ctx && (out_count_q == track_index);
+  assign out_byte = out.data[7:0];
   assign out_expect = out.fail ? 8'd0 : (out.tail ? track_value : (track_value ^ MaskByte));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_out_q <= 1'b0;
-    end else if (out_has_track) begin
-      track_out_q <= 1'b1;
+      out_count_q <= '0;
+    end else if (out_in_track_ctx) begin
+      out_count_q <= out_count_q + 1'b1;
     end
   end
 
   always_comb begin
     if (rst_n && out_has_track) begin
-      track_once : assert (!track_out_q);
       track_after_entry : assert (track_in_q);
-      track_same_piece : assert ((piece_place[0] == track_start_q) && (out.bytes == track_bytes_q)
-          && (out.hold == track_hold_q) && (out.tail == track_tail_q));
+      track_same_piece : assert ((out.bytes == track_bytes_q) && (out.hold == track_hold_q)
+          && (out.tail == track_tail_q));
       track_chunk_last : assert (out.chunk_last == track_last_q);
       track_fail_kept : assert (out.fail || !track_fail_q);
       track_value_out : assert (out_byte == out_expect);
@@ -479,25 +481,25 @@ module sj_xts_seq_fv
   // that tail.
   logic [2:0] hard_step_q;
   logic [CtxW-1:0] hard_ctx_q;
-  logic [PlaceW-1:0] hard_place_q;
+  logic [IndexCountW-1:0] hard_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hard_step_q  <= '0;
       hard_ctx_q   <= '0;
-      hard_place_q <= '0;
-    end else if ((hard_step_q == 3'd3) && out_valid && out.tail && (out.ctx == hard_ctx_q)
-        && (piece_place[0] == hard_place_q)) begin
+      hard_index_q <= '0;
+    end else if ((hard_step_q == 3'd3) && out_in_track_ctx && (out_count_q == hard_index_q)
+        && !out.fail) begin
       hard_step_q <= 3'd4;
     end else if (group_fire && ing_seq_lane_valid[0]) begin
-      if ((hard_step_q == 3'd0) && piece_hold && ing_seq_group.chunk_last) begin
+      if ((hard_step_q == 3'd0) && group_in_track_ctx && piece_hold && ing_seq_group.chunk_last) begin
         hard_step_q <= 3'd1;
         hard_ctx_q  <= ing_seq_group.ctx;
       end else if (hard_step_q == 3'd1) begin
         hard_step_q <= (ing_seq_group.ctx != hard_ctx_q) ? 3'd2 : 3'd0;
       end else if ((hard_step_q == 3'd2) && (ing_seq_group.ctx == hard_ctx_q)) begin
         hard_step_q  <= ing_seq_group.chunk_first ? 3'd3 : 3'd0;
-        hard_place_q <= group_place;
+        hard_index_q <= in_count_q;
       end
     end
   end
@@ -505,10 +507,379 @@ module sj_xts_seq_fv
   always_comb begin
     if (rst_n) begin
       cover_piece_out : cover (out_has_track && !out.fail);
+      cover_tracked_hard : cover ((hard_step_q == 3'd4) && (hard_index_q == track_index)
+          && out_valid && out.recomb && !out.fail && (out.ctx == hard_ctx_q));
       cover_tail_out : cover (out_has_track && out.tail && !out.fail);
       cover_recomb_out : cover (out_valid && out.recomb && !out.fail);
       cover_hard : cover ((hard_step_q == 3'd4) && out_valid && out.recomb && !out.fail
           && (out.ctx == hard_ctx_q));
+    end
+  end
+
+
+  // Helper assertions for k-induction. They tie the sequencer's pipeline,
+  // oldest first (lane stages 1 and 0, stage 2, stage 1, the ingress skid),
+  // to the shadow state of the harness and the contract.
+  localparam int PieceW = $bits(piece_t);
+  localparam int GroupW = $bits(group_t);
+
+  typedef struct packed {
+    logic       valid;
+    logic [CtxW-1:0] ctx;
+    logic       recomb;
+    logic       hold;
+    logic       tail;
+    logic       fail;
+    logic       chunk_last;
+    logic [PieceBytesW-1:0] bytes;
+  } spot_t;
+
+  logic [LaneLatency-1:0] lane_valid;
+  lane_tag_t [LaneLatency-1:0] lane_tag;
+  logic [LaneLatency-1:0][BlockW-1:0] lane_block;
+  logic skid_valid;
+  group_t skid_group;
+  piece_t skid_piece;
+  spot_t [LaneLatency+3:0] spot;
+  int inflight;
+  int track_inflight;
+
+  always_comb begin
+    for (int stage = 0; stage < LaneLatency; stage++) begin
+      lane_valid[stage] = u_lane.u_lane_ctl.valid_q[stage];
+      {lane_tag[stage], lane_block[stage]} = u_lane.u_lane_ctl.tag_q[stage];
+    end
+    skid_valid = dut.u_beat_skid.held_valid_q && dut.u_beat_skid.held_data_q[PieceW];
+    skid_group = dut.u_beat_skid.held_data_q[PieceW+1+:GroupW];
+    skid_piece = dut.u_beat_skid.held_data_q[PieceW-1:0];
+
+    for (int stage = 0; stage < LaneLatency; stage++) begin
+      spot[LaneLatency-1-stage].valid = lane_valid[stage] && !lane_tag[stage].tweak;
+      spot[LaneLatency-1-stage].ctx = lane_tag[stage].ctx;
+      spot[LaneLatency-1-stage].recomb = lane_tag[stage].recomb;
+      spot[LaneLatency-1-stage].hold = lane_tag[stage].hold;
+      spot[LaneLatency-1-stage].tail = lane_tag[stage].tail;
+      spot[LaneLatency-1-stage].fail = lane_tag[stage].fail;
+      spot[LaneLatency-1-stage].chunk_last = lane_tag[stage].chunk_last;
+      spot[LaneLatency-1-stage].bytes = lane_tag[stage].bytes;
+    end
+    spot[LaneLatency].valid = dut.s2_valid_q && dut.s2_q.lane_valid[0];
+    spot[LaneLatency].ctx = dut.s2_q.ctx;
+    spot[LaneLatency].recomb = 1'b0;
+    spot[LaneLatency].hold = dut.s2_q.lane[0].hold;
+    spot[LaneLatency].tail = dut.s2_q.lane[0].tail;
+    spot[LaneLatency].fail = dut.s2_q.lane[0].fail;
+    spot[LaneLatency].chunk_last = dut.s2_q.lane[0].chunk_last;
+    spot[LaneLatency].bytes = dut.s2_q.lane[0].bytes;
+    spot[LaneLatency+1].valid = dut.s1_valid_q && dut.s1_q.lane_valid[0];
+    spot[LaneLatency+1].ctx = dut.s1_q.group.ctx;
+    spot[LaneLatency+1].recomb = 1'b0;
+    spot[LaneLatency+1].hold = dut.s1_q.piece[0].hold;
+    spot[LaneLatency+1].tail = dut.s1_q.piece[0].tail;
+    // Stage 1 and the skid fail a short piece only later
+    spot[LaneLatency+1].fail = 1'b1;
+    spot[LaneLatency+1].chunk_last = dut.s1_q.piece[0].out_last;
+    spot[LaneLatency+1].bytes = dut.s1_q.piece[0].bytes;
+    spot[LaneLatency+2].valid = skid_valid;
+    spot[LaneLatency+2].ctx = skid_group.ctx;
+    spot[LaneLatency+2].recomb = 1'b0;
+    spot[LaneLatency+2].hold = skid_piece.hold;
+    spot[LaneLatency+2].tail = skid_piece.tail;
+    spot[LaneLatency+2].fail = 1'b1;
+    spot[LaneLatency+2].chunk_last = skid_piece.out_last;
+    spot[LaneLatency+2].bytes = skid_piece.bytes;
+    spot[LaneLatency+3].valid = out_valid;
+    spot[LaneLatency+3].ctx = out.ctx;
+    spot[LaneLatency+3].recomb = out.recomb;
+    spot[LaneLatency+3].hold = out.hold;
+    spot[LaneLatency+3].tail = out.tail;
+    spot[LaneLatency+3].fail = out.fail;
+    spot[LaneLatency+3].chunk_last = out.chunk_last;
+    spot[LaneLatency+3].bytes = out.bytes;
+
+    inflight = 0;
+    track_inflight = 0;
+    for (int index = 0; index < LaneLatency + 4; index++) begin
+      if (spot[index].valid && (index < LaneLatency + 2)) begin
+        inflight = inflight + 1;
+      end
+      if (spot[index].valid && !spot[index].recomb && (spot[index].ctx == track_ctx)) begin
+        track_inflight = track_inflight + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      credits_held : assert (int'(dut.credit_q) + inflight + int'(outstanding) == EgressDepth);
+      credits_owed : assert (int'(outstanding) == int'(hold_credit_q) + int'(eg_credit_q)
+          + int'(out_valid));
+      pieces_counted : assert (int'(in_count_q) == int'(out_count_q) + track_inflight);
+      for (int index = 0; index < LaneLatency + 3; index++) begin
+        if (spot[index].valid) begin
+          assert ((spot[index].bytes != '0) && (spot[index].bytes <= FullBytes));
+          assert ((32'(spot[index].hold) + 32'(spot[index].tail) + 32'(spot[index].recomb)) <= 1);
+          assert (!(spot[index].hold || spot[index].recomb) || (spot[index].bytes == FullBytes));
+          assert (!spot[index].tail || (spot[index].bytes != FullBytes));
+          assert (spot[index].tail || (spot[index].bytes == FullBytes) || spot[index].fail);
+          assert (!(spot[index].hold || spot[index].recomb) || !spot[index].chunk_last);
+        end
+      end
+      for (int index = 0; index < NumCtx; index++) begin
+        logic held;
+        held = u_piece_contract.held_q[index];
+        for (int order = 0; order < LaneLatency + 4; order++) begin
+          int at;
+          at = (order == 0) ? LaneLatency + 3 : order - 1;
+          if (spot[at].valid && !spot[at].recomb && (spot[at].ctx == CtxW'(index))) begin
+            assert (spot[at].tail == held);
+            held = spot[at].hold;
+          end
+        end
+        assert (in_held_q[index] == held);
+      end
+    end
+  end
+
+
+  // Stealing state: a tail in flight, then its offer, then the recombined
+  // block in flight
+  logic tail_in_lane;
+  logic recomb_in_lane;
+  logic piece_in_lane;
+  logic [LaneLatency-1:0][BlockW-1:0] line_tweak;
+  logic [LaneLatency-1:0] line_key_fail;
+
+  always_comb begin
+    tail_in_lane = out_valid && out.tail;
+    recomb_in_lane = out_valid && out.recomb;
+    piece_in_lane = 1'b0;
+    for (int stage = 0; stage < LaneLatency; stage++) begin
+      line_tweak[stage] = dut.u_exit.g_lane[0].line_tweak_q[stage];
+      line_key_fail[stage] = dut.u_exit.g_lane[0].line_key_fail_q[stage];
+      if (lane_valid[stage] && !lane_tag[stage].tweak) begin
+        tail_in_lane = tail_in_lane || lane_tag[stage].tail;
+        recomb_in_lane = recomb_in_lane || lane_tag[stage].recomb;
+        piece_in_lane = piece_in_lane || !lane_tag[stage].recomb;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int stage = 0; stage < LaneLatency; stage++) begin
+        assert (dut.u_exit.g_lane[0].line_valid_q[stage]
+            == (lane_valid[stage] && !lane_tag[stage].tweak));
+        if (lane_valid[stage] && !lane_tag[stage].tweak && lane_tag[stage].fail) begin
+          assert (lane_block[stage] == '0);
+        end
+        if (lane_valid[stage] && !lane_tag[stage].tweak && (int'(lane_tag[stage].ctx) >= NumCtx)) begin
+          assert (lane_tag[stage].fail && !lane_tag[stage].hold && !lane_tag[stage].tail
+              && !lane_tag[stage].recomb);
+        end
+        if (lane_valid[stage] && !lane_tag[stage].tweak && lane_tag[stage].recomb) begin
+          assert (u_piece_contract.due_q && (u_piece_contract.due_ctx_q == lane_tag[stage].ctx));
+          assert (lane_tag[stage].fail || !recomb_fail_q);
+          assert (lane_tag[stage].fail
+              || ((lane_block[stage] ^ line_tweak[stage]) == recomb_block_q));
+        end
+        if (lane_valid[stage] && !lane_tag[stage].tweak && lane_tag[stage].tail) begin
+          assert (dut.wait_q && (!u_piece_contract.due_q || recomb_in_lane)
+              && (dut.side_ctx_q == lane_tag[stage].ctx));
+        end
+      end
+      if (lane_valid[0] && !lane_tag[0].tweak && lane_tag[0].recomb) begin
+        recomb_lane_gap : assert (!dut.lane_valid_q[0]);
+      end
+      if (LaneLatency > 1) begin
+        if (lane_valid[LaneLatency-1] && !lane_tag[LaneLatency-1].tweak
+            && lane_tag[LaneLatency-1].recomb) begin
+          recomb_gap_behind : assert (!lane_valid[LaneLatency-2] || lane_tag[LaneLatency-2].tweak);
+        end
+      end
+      for (int stage = 0; stage < LaneLatency; stage++) begin
+        for (int younger = 0; younger < stage; younger++) begin
+          if (lane_valid[stage] && !lane_tag[stage].tweak && lane_tag[stage].tail) begin
+            assert (!lane_valid[younger] || lane_tag[younger].tweak);
+          end
+        end
+      end
+      if (out_valid && out.tail) begin
+        tail_out_alone : assert (!piece_in_lane && !recomb_in_lane);
+      end
+      if (out_valid && out.tail) begin
+        tail_out_waits : assert (dut.wait_q && !u_piece_contract.due_q
+            && (dut.side_ctx_q == out.ctx));
+      end
+      if (u_piece_contract.due_q) begin
+        due_clears_lanes : assert (!dut.wait_q || recomb_in_lane || (!piece_in_lane && !tail_in_lane));
+        due_ctx_side : assert (recomb_in_lane || (dut.side_ctx_q == u_piece_contract.due_ctx_q));
+        due_tail_ctx : assert (tail_ctx_q == u_piece_contract.due_ctx_q);
+        due_ctx_known : assert (int'(u_piece_contract.due_ctx_q) < NumCtx);
+        due_recomb_or_wait : assert (recomb_in_lane || dut.wait_q);
+      end else begin
+        not_due_no_recomb : assert (!recomb_in_lane);
+      end
+      if (dut.wait_q) begin
+        wait_has_tail : assert (tail_in_lane || u_piece_contract.due_q);
+        wait_ctx_known : assert (int'(dut.side_ctx_q) < NumCtx);
+        wait_stops_issue : assert (!(dut.s2_valid_q && dut.issue_plan_q));
+      end else begin
+        no_wait_no_tail : assert (!tail_in_lane);
+      end
+      count_matches : assert (u_piece_contract.count_q[IndexW'(track_ctx)] == out_count_q);
+      if (u_piece_contract.due_q) begin
+        due_tail_bytes : assert ((u_piece_contract.tail_bytes_q == tail_bytes_q)
+            && (tail_bytes_q != '0) && (tail_bytes_q != FullBytes));
+        due_tail_fail : assert (!tail_fail_q || ((tail_data_q == '0)
+            && (offer_due_q || recomb_fail_q)));
+        if (tail_ctx_q == track_ctx) begin
+          due_tail_index : assert (u_piece_contract.tail_index_q == out_count_q - 1'b1);
+        end
+        if ((tail_ctx_q == track_ctx) && (u_piece_contract.tail_index_q == track_index)
+            && !tail_fail_q) begin
+          due_tail_tracked : assert (tail_data_q[7:0] == track_value);
+        end
+        if ((tail_ctx_q == track_ctx) && !offer_due_q && !recomb_fail_q) begin
+          due_offer_joined : assert (recomb_block_q == join_block);
+        end
+      end
+      offer_due_waits : assert (!offer_due_q || (dut.wait_q && u_piece_contract.due_q));
+      if (dut.u_steal.recomb_held_q) begin
+        held_waits : assert (dut.wait_q && u_piece_contract.due_q);
+        held_fail_zero : assert (!dut.u_steal.recomb_cts_fail_q || (dut.u_steal.recomb_pre_q == '0));
+        if (!dut.u_steal.recomb_acked_q) begin
+          held_offer_open : assert (offer_due_q && offer_prev_q
+              && (offer_prev_block_q[BlockW] == dut.u_steal.recomb_cts_fail_q)
+              && (dut.u_steal.recomb_cts_fail_q || (dut.u_steal.recomb_pre_q
+              == (offer_prev_block_q[BlockW-1:0] ^ dut.side_rec_q.tweak))));
+        end else begin
+          held_offer_taken : assert (!offer_due_q
+              && (dut.u_steal.recomb_cts_fail_q == recomb_fail_q)
+              && (dut.u_steal.recomb_cts_fail_q
+              || (dut.u_steal.recomb_pre_q == (recomb_block_q ^ dut.side_rec_q.tweak))));
+        end
+      end else begin
+        not_held_not_acked : assert (!dut.u_steal.recomb_acked_q);
+        not_held_offer_due : assert (!(dut.wait_q && u_piece_contract.due_q) || recomb_in_lane
+            || offer_due_q);
+      end
+    end
+  end
+
+  // Where the tracked piece is, oldest first: leaving, lane stages, stage 2,
+  // stage 1, the skid
+  logic [IndexCountW-1:0] track_ahead;
+
+  assign track_ahead = track_index - out_count_q;
+
+  always_comb begin
+    int seen;
+    seen = (out_valid && !out.recomb && (out.ctx == track_ctx)) ? 1 : 0;
+    if (rst_n) begin
+      for (int stage = LaneLatency - 1; stage >= 0; stage--) begin
+        if (lane_valid[stage] && !lane_tag[stage].tweak && !lane_tag[stage].recomb
+            && (lane_tag[stage].ctx == track_ctx)) begin
+          if (seen == int'(track_ahead)) begin
+            assert (track_in_q && (lane_tag[stage].bytes == track_bytes_q)
+                && (lane_tag[stage].hold == track_hold_q) && (lane_tag[stage].tail == track_tail_q)
+                && (lane_tag[stage].chunk_last == track_last_q)
+                && (lane_tag[stage].fail || !track_fail_q));
+            if (lane_tag[stage].fail || lane_tag[stage].tail) begin
+              assert (lane_block[stage] == '0);
+            end else begin
+              assert ((lane_block[stage][7:0] ^ line_tweak[stage][7:0])
+                  == track_value);
+            end
+            if (lane_tag[stage].tail && !lane_tag[stage].fail && !line_key_fail[stage]) begin
+              assert (dut.side_tail_q[7:0] == track_value);
+            end
+          end
+          seen = seen + 1;
+        end
+      end
+      if (dut.s2_valid_q && dut.s2_q.lane_valid[0] && (dut.s2_q.ctx == track_ctx)) begin
+        if (seen == int'(track_ahead)) begin
+          track_s2_piece : assert (track_in_q && (dut.s2_q.lane[0].bytes == track_bytes_q)
+              && (dut.s2_q.lane[0].hold == track_hold_q) && (dut.s2_q.lane[0].tail == track_tail_q)
+              && (dut.s2_q.lane[0].chunk_last == track_last_q)
+              && (dut.s2_q.lane[0].fail || !track_fail_q));
+          if (dut.s2_q.lane[0].fail || dut.s2_q.lane[0].tail) begin
+            track_s2_zero : assert (dut.s2_q.lane[0].block == '0);
+          end else begin
+            track_s2_value : assert ((dut.s2_q.lane[0].block[7:0] ^ dut.s2_q.lane[0].tweak[7:0])
+                == track_value);
+          end
+          if (dut.s2_q.lane[0].tail && !dut.s2_q.lane[0].fail) begin
+            track_s2_tail : assert (dut.s2_q.tail_block[7:0] == track_value);
+          end
+        end
+        seen = seen + 1;
+      end
+      if (dut.s1_valid_q && dut.s1_q.lane_valid[0] && (dut.s1_q.group.ctx == track_ctx)) begin
+        if (seen == int'(track_ahead)) begin
+          track_s1_piece : assert (track_in_q && (dut.s1_q.piece[0].bytes == track_bytes_q)
+              && (dut.s1_q.piece[0].hold == track_hold_q) && (dut.s1_q.piece[0].tail == track_tail_q)
+              && (dut.s1_q.piece[0].out_last == track_last_q)
+              && (dut.s1_q.piece[0].data[7:0] == track_value)
+              && (dut.s1_q.piece[0].fail || dut.s1_q.group.fail || dut.s1_q.group.idle
+              || !track_fail_q));
+        end
+        seen = seen + 1;
+      end
+      if (skid_valid && (skid_group.ctx == track_ctx)) begin
+        if (seen == int'(track_ahead)) begin
+          track_skid_piece : assert (track_in_q && (skid_piece.bytes == track_bytes_q)
+              && (skid_piece.hold == track_hold_q) && (skid_piece.tail == track_tail_q)
+              && (skid_piece.out_last == track_last_q) && (skid_piece.data[7:0] == track_value)
+              && (skid_piece.fail || skid_group.fail || skid_group.idle || !track_fail_q));
+        end
+      end
+    end
+  end
+
+
+  // Lane requests planned a cycle ahead agree with stage 2 and the steal side
+  always_comb begin
+    if (rst_n) begin
+      plan_lane : assert (dut.lane_valid_q[0]
+          == ((dut.issue_plan_q && dut.s2_q.lane_valid[0]) || dut.u_steal.recomb_plan_q));
+      plan_stage : assert (!dut.issue_plan_q || dut.s2_valid_q);
+      stage_fail_zero : assert (!(dut.s2_valid_q && dut.s2_q.lane[0].fail)
+          || (dut.s2_q.lane[0].block == '0));
+      if (dut.u_beat_skid.held_valid_q && (int'(skid_group.ctx) >= NumCtx)) begin
+        skid_unknown_idle : assert (skid_group.idle
+            && !(dut.u_beat_skid.held_data_q[PieceW] && (skid_piece.hold || skid_piece.tail)));
+      end
+      if (dut.s1_valid_q && (int'(dut.s1_q.group.ctx) >= NumCtx)) begin
+        s1_unknown_idle : assert (dut.s1_q.group.idle
+            && !(dut.s1_q.lane_valid[0] && (dut.s1_q.piece[0].hold || dut.s1_q.piece[0].tail)));
+      end
+      if (dut.s2_valid_q && (int'(dut.s2_q.ctx) >= NumCtx)) begin
+        s2_unknown_idle : assert (dut.s2_q.idle && (!dut.s2_q.lane_valid[0]
+            || (dut.s2_q.lane[0].fail && !dut.s2_q.lane[0].hold && !dut.s2_q.lane[0].tail)));
+      end
+      stage_tail : assert (!dut.s2_valid_q
+          || (dut.s2_q.has_tail == (dut.s2_q.lane_valid[0] && dut.s2_q.lane[0].tail)));
+      plan_one : assert (!(dut.issue_plan_q && dut.u_steal.recomb_plan_q));
+      plan_recomb : assert (!dut.u_steal.recomb_plan_q || dut.u_steal.recomb_held_q);
+      if (dut.u_steal.recomb_plan_q) begin
+        request_recomb : assert ((dut.lane0_req_q.block == dut.u_steal.recomb_pre_q)
+            && dut.lane0_req_q.tag.recomb && !dut.lane0_req_q.tag.tweak
+            && (dut.lane0_req_q.tag.ctx == dut.side_ctx_q)
+            && (dut.lane0_req_q.tag.fail == dut.u_steal.recomb_cts_fail_q)
+            && (dut.lane0_req_q.tag.bytes == FullBytes) && !dut.lane0_req_q.tag.hold
+            && !dut.lane0_req_q.tag.tail && !dut.lane0_req_q.tag.chunk_last);
+      end else if (dut.s2_valid_q) begin
+        request_stage : assert ((dut.lane0_req_q.block == dut.s2_q.lane[0].block)
+            && !dut.lane0_req_q.tag.recomb && !dut.lane0_req_q.tag.tweak
+            && (dut.lane0_req_q.tag.ctx == dut.s2_q.ctx)
+            && (dut.lane0_req_q.tag.fail == dut.s2_q.lane[0].fail)
+            && (dut.lane0_req_q.tag.bytes == dut.s2_q.lane[0].bytes)
+            && (dut.lane0_req_q.tag.hold == dut.s2_q.lane[0].hold)
+            && (dut.lane0_req_q.tag.tail == dut.s2_q.lane[0].tail)
+            && (dut.lane0_req_q.tag.chunk_last == dut.s2_q.lane[0].chunk_last));
+      end
     end
   end
 

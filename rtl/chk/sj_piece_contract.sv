@@ -9,6 +9,7 @@ module sj_piece_contract
     parameter int NumCtx = 64,
     parameter bit Decrypt = 1'b0,
     parameter int PlaceW = IoBytesW,
+    parameter int PieceCountW = 16,
     localparam int CreditW = $clog2(Lanes + 1),
     localparam int IndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
     localparam int CountW = $clog2(EgressDepth + 1) + 2
@@ -21,26 +22,33 @@ module sj_piece_contract
     input logic       [CreditW-1:0] eg_seq_credit,
     input logic                     cts_seq_credit,
 
-    // One plaintext byte picked by a proof harness. Simulation ties
-    // track_valid low, because only a cipher model makes the check exact.
-    input logic              track_valid,
-    input logic [  CtxW-1:0] track_ctx,
-    input logic [PlaceW-1:0] track_place,
-    input logic [       7:0] track_plain,
+    // One plaintext byte picked by a proof harness, as byte track_offset of
+    // piece track_piece of its context. Simulation ties track_valid low,
+    // because only a cipher model makes the check exact.
+    input logic                   track_valid,
+    input logic [       CtxW-1:0] track_ctx,
+    input logic [PieceCountW-1:0] track_piece,
+    input logic [            3:0] track_offset,
+    input logic [            7:0] track_plain,
 
-    output logic [Lanes-1:0][PlaceW-1:0] piece_place,
-    output logic [Lanes-1:0]             piece_held,
-    output logic [ CountW-1:0]           outstanding
+    // Place in its context's stream of each piece's byte 0, and its number
+    // there. A recombined block gets those of its held block.
+    output logic [Lanes-1:0][     PlaceW-1:0] piece_place,
+    output logic [Lanes-1:0][PieceCountW-1:0] piece_index,
+    output logic [Lanes-1:0]                  piece_held,
+    output logic [     CountW-1:0]            outstanding
 );
 
   localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
 
   logic [NumCtx-1:0][PlaceW-1:0] place_q;
+  logic [NumCtx-1:0][PieceCountW-1:0] count_q;
   logic [NumCtx-1:0] held_q;
   logic due_q;
   logic [CtxW-1:0] due_ctx_q;
   logic [PlaceW-1:0] tail_place_q;
   logic [PieceBytesW-1:0] tail_bytes_q;
+  logic [PieceCountW-1:0] tail_index_q;
   logic recomb_q;
   logic [CountW-1:0] outstanding_q;
 
@@ -49,6 +57,7 @@ module sj_piece_contract
   logic [Lanes-1:0] tail_at;
   logic [Lanes-1:0] plain_seen;
   logic [NumCtx-1:0][PlaceW-1:0] place_d;
+  logic [NumCtx-1:0][PieceCountW-1:0] count_d;
   logic [NumCtx-1:0] held_d;
   logic [CountW-1:0] sent;
   logic [CountW-1:0] returned;
@@ -56,25 +65,31 @@ module sj_piece_contract
   logic [CtxW-1:0] tail_ctx;
   logic [PlaceW-1:0] tail_place;
   logic [PieceBytesW-1:0] tail_bytes;
+  logic [PieceCountW-1:0] tail_index;
 
   // Places and stealing state, lane by lane
   always_comb begin
     place_d = place_q;
+    count_d = count_q;
     held_d = held_q;
     tail_now = 1'b0;
     tail_ctx = '0;
     tail_place = '0;
     tail_bytes = '0;
+    tail_index = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       index[lane] = IndexW'(seq_cts_piece[lane].ctx);
       known[lane] = seq_cts_valid[lane] && (int'(seq_cts_piece[lane].ctx) < NumCtx);
       piece_held[lane] = held_d[index[lane]];
       piece_place[lane] = place_d[index[lane]];
+      piece_index[lane] = count_d[index[lane]];
       if (seq_cts_valid[lane] && seq_cts_piece[lane].recomb) begin
         piece_place[lane] = tail_place_q - PlaceW'(BlockW / 8);
+        piece_index[lane] = tail_index_q - 1'b1;
       end
       if (known[lane] && !seq_cts_piece[lane].recomb) begin
         place_d[index[lane]] = place_d[index[lane]] + PlaceW'(seq_cts_piece[lane].bytes);
+        count_d[index[lane]] = count_d[index[lane]] + 1'b1;
       end
       if (known[lane] && seq_cts_piece[lane].hold) begin
         held_d[index[lane]] = 1'b1;
@@ -85,6 +100,7 @@ module sj_piece_contract
         tail_ctx = seq_cts_piece[lane].ctx;
         tail_place = piece_place[lane];
         tail_bytes = seq_cts_piece[lane].bytes;
+        tail_index = piece_index[lane];
       end
     end
   end
@@ -92,14 +108,17 @@ module sj_piece_contract
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_q <= '0;
+      count_q <= '0;
       held_q <= '0;
       due_q <= 1'b0;
       due_ctx_q <= '0;
       tail_place_q <= '0;
       tail_bytes_q <= '0;
+      tail_index_q <= '0;
       recomb_q <= 1'b0;
     end else begin
       place_q <= place_d;
+      count_q <= count_d;
       held_q <= held_d;
       recomb_q <= seq_cts_valid[0] && seq_cts_piece[0].recomb;
       if (tail_now) begin
@@ -107,6 +126,7 @@ module sj_piece_contract
         due_ctx_q <= tail_ctx;
         tail_place_q <= tail_place;
         tail_bytes_q <= tail_bytes;
+        tail_index_q <= tail_index;
       end else if (seq_cts_valid[0] && seq_cts_piece[0].recomb) begin
         due_q <= 1'b0;
       end
@@ -145,28 +165,24 @@ module sj_piece_contract
   endfunction
 
   // Unit-level form of no plaintext. Every piece but a tail carries a lane
-  // output or zeros, so the picked byte never leaves with its own value.
+  // output or zeros, so the picked byte never leaves with its own value. A
+  // recombined block holds the tail's first bytes and the rest of the held
+  // block.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic [PlaceW-1:0] offset;
-      logic [PlaceW-1:0] tail_offset;
-      logic [BlockW-1:0] data;
-      data = seq_cts_piece[lane].data;
-      offset = track_place - piece_place[lane];
-      tail_offset = track_place - tail_place_q;
-      plain_seen[lane] = 1'b0;
-      if (track_valid && seq_cts_valid[lane] && (seq_cts_piece[lane].ctx == track_ctx)
-          && !seq_cts_piece[lane].tail && !seq_cts_piece[lane].fail) begin
-        if (seq_cts_piece[lane].recomb) begin
-          if (tail_offset < PlaceW'(tail_bytes_q)) begin
-            plain_seen[lane] = byte_at(data, tail_offset[3:0]) == track_plain;
-          end else if ((offset >= PlaceW'(tail_bytes_q)) && (offset < PlaceW'(FullBytes))) begin
-            plain_seen[lane] = byte_at(data, offset[3:0]) == track_plain;
-          end
-        end else if (offset < PlaceW'(seq_cts_piece[lane].bytes)) begin
-          plain_seen[lane] = byte_at(data, offset[3:0]) == track_plain;
-        end
+      logic picked;
+      picked = 1'b0;
+      if (seq_cts_piece[lane].recomb) begin
+        picked = (PieceBytesW'(track_offset) < tail_bytes_q) ? (track_piece == tail_index_q)
+            : (track_piece == piece_index[lane]);
+      end else begin
+        picked = (track_piece == piece_index[lane])
+            && (PieceBytesW'(track_offset) < seq_cts_piece[lane].bytes);
       end
+      plain_seen[lane] = track_valid && seq_cts_valid[lane] && picked
+          && (seq_cts_piece[lane].ctx == track_ctx) && !seq_cts_piece[lane].tail
+          && !seq_cts_piece[lane].fail
+          && (byte_at(seq_cts_piece[lane].data, track_offset) == track_plain);
     end
   end
 

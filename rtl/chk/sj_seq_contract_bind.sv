@@ -35,9 +35,11 @@ bind sj_top sj_piece_contract #(
     .cts_seq_credit(cts_seq_credit[0]),
     .track_valid   (1'b0),
     .track_ctx     ('0),
-    .track_place   ('0),
+    .track_piece   ('0),
+    .track_offset  ('0),
     .track_plain   ('0),
     .piece_place   (),
+    .piece_index   (),
     .piece_held    (),
     .outstanding   ()
 );
@@ -55,9 +57,11 @@ bind sj_top sj_piece_contract #(
     .cts_seq_credit(cts_seq_credit[1]),
     .track_valid   (1'b0),
     .track_ctx     ('0),
-    .track_place   ('0),
+    .track_piece   ('0),
+    .track_offset  ('0),
     .track_plain   ('0),
     .piece_place   (),
+    .piece_index   (),
     .piece_held    (),
     .outstanding   ()
 );
