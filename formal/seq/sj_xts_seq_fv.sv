@@ -496,7 +496,7 @@ module sj_xts_seq_fv
         hard_step_q <= 3'd1;
         hard_ctx_q  <= ing_seq_group.ctx;
       end else if (hard_step_q == 3'd1) begin
-        hard_step_q <= (ing_seq_group.ctx != hard_ctx_q) ? 3'd2 : 3'd0;
+        hard_step_q <= (group_known && (ing_seq_group.ctx != hard_ctx_q)) ? 3'd2 : 3'd0;
       end else if ((hard_step_q == 3'd2) && (ing_seq_group.ctx == hard_ctx_q)) begin
         hard_step_q  <= ing_seq_group.chunk_first ? 3'd3 : 3'd0;
         hard_index_q <= in_count_q;
