@@ -17,33 +17,33 @@ module sj_xts_seq_fv
     input logic rst_n,
 
     // Piece groups, data aside
-    input logic                         ing_seq_valid,
-    input group_t                       ing_seq_group,
-    input logic       [      Lanes-1:0] ing_seq_lane_valid,
-    input logic       [PieceBytesW-1:0] piece_bytes,
-    input logic                         piece_fail,
-    input logic                         piece_hold,
-    input logic                         piece_tail,
-    input logic                         piece_out_last,
+    input logic                     ing_seq_valid,
+    input group_t                   ing_seq_group,
+    input logic   [      Lanes-1:0] ing_seq_lane_valid,
+    input logic   [PieceBytesW-1:0] piece_bytes,
+    input logic                     piece_fail,
+    input logic                     piece_hold,
+    input logic                     piece_tail,
+    input logic                     piece_out_last,
 
     // Units outside the data path
-    input logic                               twk_seq_tq_valid,
-    input tweak_ent_t                         twk_seq_tq_free,
-    input logic                               twk_seq_init_valid,
-    input logic       [           CtxW-1:0]   twk_seq_init_ctx,
-    input tweak_rec_t                         twk_seq_init_free,
-    input key_rsp_t                           km_seq_key,
-    input logic       [          NumNs-1:0]   scope_seq_enable,
-    input logic       [          NumNs-1:0][EpochW-1:0] scope_seq_epoch,
-    input logic                               twk_seq_lane_valid,
-    input logic       [         BlockW-1:0]   twk_seq_lane_block,
+    input logic                                twk_seq_tq_valid,
+    input tweak_ent_t                          twk_seq_tq_free,
+    input logic                                twk_seq_init_valid,
+    input logic       [  CtxW-1:0]             twk_seq_init_ctx,
+    input tweak_rec_t                          twk_seq_init_free,
+    input key_rsp_t                            km_seq_key,
+    input logic       [ NumNs-1:0]             scope_seq_enable,
+    input logic       [ NumNs-1:0][EpochW-1:0] scope_seq_epoch,
+    input logic                                twk_seq_lane_valid,
+    input logic       [BlockW-1:0]             twk_seq_lane_block,
 
     // Stealing unit and egress
-    input logic                     cts_seq_recomb_valid,
-    input logic        [BlockW-1:0] cts_seq_recomb_block,
-    input logic                     cts_seq_recomb_fail,
-    input logic                     cts_seq_credit,
-    input logic        [CreditW-1:0] eg_seq_credit,
+    input logic               cts_seq_recomb_valid,
+    input logic [ BlockW-1:0] cts_seq_recomb_block,
+    input logic               cts_seq_recomb_fail,
+    input logic               cts_seq_credit,
+    input logic [CreditW-1:0] eg_seq_credit,
 
     // Tracked byte
     input logic [       CtxW-1:0] track_ctx,
@@ -187,10 +187,10 @@ module sj_xts_seq_fv
   );
 
   sj_piece_contract #(
-      .Lanes  (Lanes),
-      .NumCtx (NumCtx),
+      .Lanes(Lanes),
+      .NumCtx(NumCtx),
       .Decrypt(Decrypt),
-      .PlaceW (PlaceW),
+      .PlaceW(PlaceW),
       .PieceCountW(IndexCountW)
   ) u_piece_contract (
       .clk           (clk),
@@ -285,12 +285,12 @@ module sj_xts_seq_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_chunk_q <= 1'b0;
+      in_chunk_q  <= 1'b0;
       chunk_ctx_q <= '0;
-      in_held_q <= '0;
-      in_count_q <= '0;
+      in_held_q   <= '0;
+      in_count_q  <= '0;
     end else if (group_fire) begin
-      in_chunk_q <= !ing_seq_group.chunk_last;
+      in_chunk_q  <= !ing_seq_group.chunk_last;
       chunk_ctx_q <= ing_seq_group.ctx;
       if (ing_seq_lane_valid[0] && group_known) begin
         in_held_q[group_index] <= piece_hold;
@@ -381,7 +381,7 @@ module sj_xts_seq_fv
   // Credits come back only for pieces out: the held block's from the stealing
   // unit, every other piece's (a tail's for its C_m) from egress
   assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
-  assign eg_sent = CountW'(seq_cts_valid[0] && !seq_cts_piece[0].hold);
+  assign eg_sent   = CountW'(seq_cts_valid[0] && !seq_cts_piece[0].hold);
 
   always_comb begin
     assume (!cts_seq_credit || (hold_credit_q != '0));
@@ -450,7 +450,8 @@ module sj_xts_seq_fv
   always_comb begin
     if (rst_n && out_has_track) begin
       track_after_entry : assert (track_in_q);
-      track_same_piece : assert ((out.bytes == track_bytes_q) && (out.hold == track_hold_q)
+      track_same_piece :
+      assert ((out.bytes == track_bytes_q) && (out.hold == track_hold_q)
           && (out.tail == track_tail_q));
       track_chunk_last : assert (out.chunk_last == track_last_q);
       track_fail_kept : assert (out.fail || !track_fail_q);
@@ -507,11 +508,13 @@ module sj_xts_seq_fv
   always_comb begin
     if (rst_n) begin
       cover_piece_out : cover (out_has_track && !out.fail);
-      cover_tracked_hard : cover ((hard_step_q == 3'd4) && (hard_index_q == track_index)
+      cover_tracked_hard :
+      cover ((hard_step_q == 3'd4) && (hard_index_q == track_index)
           && out_valid && out.recomb && !out.fail && (out.ctx == hard_ctx_q));
       cover_tail_out : cover (out_has_track && out.tail && !out.fail);
       cover_recomb_out : cover (out_valid && out.recomb && !out.fail);
-      cover_hard : cover ((hard_step_q == 3'd4) && out_valid && out.recomb && !out.fail
+      cover_hard :
+      cover ((hard_step_q == 3'd4) && out_valid && out.recomb && !out.fail
           && (out.ctx == hard_ctx_q));
     end
   end
@@ -524,13 +527,13 @@ module sj_xts_seq_fv
   localparam int GroupW = $bits(group_t);
 
   typedef struct packed {
-    logic       valid;
-    logic [CtxW-1:0] ctx;
-    logic       recomb;
-    logic       hold;
-    logic       tail;
-    logic       fail;
-    logic       chunk_last;
+    logic                   valid;
+    logic [CtxW-1:0]        ctx;
+    logic                   recomb;
+    logic                   hold;
+    logic                   tail;
+    logic                   fail;
+    logic                   chunk_last;
     logic [PieceBytesW-1:0] bytes;
   } spot_t;
 
@@ -612,8 +615,8 @@ module sj_xts_seq_fv
   always_comb begin
     if (rst_n) begin
       credits_held : assert (int'(dut.credit_q) + inflight + int'(outstanding) == EgressDepth);
-      credits_owed : assert (int'(outstanding) == int'(hold_credit_q) + int'(eg_credit_q)
-          + int'(out_valid));
+      credits_owed :
+      assert (int'(outstanding) == int'(hold_credit_q) + int'(eg_credit_q) + int'(out_valid));
       pieces_counted : assert (int'(in_count_q) == int'(out_count_q) + track_inflight);
       for (int index = 0; index < LaneLatency + 3; index++) begin
         if (spot[index].valid) begin
@@ -651,16 +654,16 @@ module sj_xts_seq_fv
   logic [LaneLatency-1:0] line_key_fail;
 
   always_comb begin
-    tail_in_lane = out_valid && out.tail;
+    tail_in_lane   = out_valid && out.tail;
     recomb_in_lane = out_valid && out.recomb;
-    piece_in_lane = 1'b0;
+    piece_in_lane  = 1'b0;
     for (int stage = 0; stage < LaneLatency; stage++) begin
       line_tweak[stage] = dut.u_exit.g_lane[0].line_tweak_q[stage];
       line_key_fail[stage] = dut.u_exit.g_lane[0].line_key_fail_q[stage];
       if (lane_valid[stage] && !lane_tag[stage].tweak) begin
-        tail_in_lane = tail_in_lane || lane_tag[stage].tail;
+        tail_in_lane   = tail_in_lane || lane_tag[stage].tail;
         recomb_in_lane = recomb_in_lane || lane_tag[stage].recomb;
-        piece_in_lane = piece_in_lane || !lane_tag[stage].recomb;
+        piece_in_lane  = piece_in_lane || !lane_tag[stage].recomb;
       end
     end
   end
@@ -708,11 +711,12 @@ module sj_xts_seq_fv
         tail_out_alone : assert (!piece_in_lane && !recomb_in_lane);
       end
       if (out_valid && out.tail) begin
-        tail_out_waits : assert (dut.wait_q && !u_piece_contract.due_q
-            && (dut.side_ctx_q == out.ctx));
+        tail_out_waits :
+        assert (dut.wait_q && !u_piece_contract.due_q && (dut.side_ctx_q == out.ctx));
       end
       if (u_piece_contract.due_q) begin
-        due_clears_lanes : assert (!dut.wait_q || recomb_in_lane || (!piece_in_lane && !tail_in_lane));
+        due_clears_lanes :
+        assert (!dut.wait_q || recomb_in_lane || (!piece_in_lane && !tail_in_lane));
         due_ctx_side : assert (recomb_in_lane || (dut.side_ctx_q == u_piece_contract.due_ctx_q));
         due_tail_ctx : assert (tail_ctx_q == u_piece_contract.due_ctx_q);
         due_ctx_known : assert (int'(u_piece_contract.due_ctx_q) < NumCtx);
@@ -729,10 +733,11 @@ module sj_xts_seq_fv
       end
       count_matches : assert (u_piece_contract.count_q[IndexW'(track_ctx)] == out_count_q);
       if (u_piece_contract.due_q) begin
-        due_tail_bytes : assert ((u_piece_contract.tail_bytes_q == tail_bytes_q)
+        due_tail_bytes :
+        assert ((u_piece_contract.tail_bytes_q == tail_bytes_q)
             && (tail_bytes_q != '0) && (tail_bytes_q != FullBytes));
-        due_tail_fail : assert (!tail_fail_q || ((tail_data_q == '0)
-            && (offer_due_q || recomb_fail_q)));
+        due_tail_fail :
+        assert (!tail_fail_q || ((tail_data_q == '0) && (offer_due_q || recomb_fail_q)));
         if (tail_ctx_q == track_ctx) begin
           due_tail_index : assert (u_piece_contract.tail_index_q == out_count_q - 1'b1);
         end
@@ -747,22 +752,25 @@ module sj_xts_seq_fv
       offer_due_waits : assert (!offer_due_q || (dut.wait_q && u_piece_contract.due_q));
       if (dut.u_steal.recomb_held_q) begin
         held_waits : assert (dut.wait_q && u_piece_contract.due_q);
-        held_fail_zero : assert (!dut.u_steal.recomb_cts_fail_q || (dut.u_steal.recomb_pre_q == '0));
+        held_fail_zero :
+        assert (!dut.u_steal.recomb_cts_fail_q || (dut.u_steal.recomb_pre_q == '0));
         if (!dut.u_steal.recomb_acked_q) begin
-          held_offer_open : assert (offer_due_q && offer_prev_q
+          held_offer_open :
+          assert (offer_due_q && offer_prev_q
               && (offer_prev_block_q[BlockW] == dut.u_steal.recomb_cts_fail_q)
               && (dut.u_steal.recomb_cts_fail_q || (dut.u_steal.recomb_pre_q
               == (offer_prev_block_q[BlockW-1:0] ^ dut.side_rec_q.tweak))));
         end else begin
-          held_offer_taken : assert (!offer_due_q
+          held_offer_taken :
+          assert (!offer_due_q
               && (dut.u_steal.recomb_cts_fail_q == recomb_fail_q)
               && (dut.u_steal.recomb_cts_fail_q
               || (dut.u_steal.recomb_pre_q == (recomb_block_q ^ dut.side_rec_q.tweak))));
         end
       end else begin
         not_held_not_acked : assert (!dut.u_steal.recomb_acked_q);
-        not_held_offer_due : assert (!(dut.wait_q && u_piece_contract.due_q) || recomb_in_lane
-            || offer_due_q);
+        not_held_offer_due :
+        assert (!(dut.wait_q && u_piece_contract.due_q) || recomb_in_lane || offer_due_q);
       end
     end
   end
@@ -788,8 +796,7 @@ module sj_xts_seq_fv
             if (lane_tag[stage].fail || lane_tag[stage].tail) begin
               assert (lane_block[stage] == '0);
             end else begin
-              assert ((lane_block[stage][7:0] ^ line_tweak[stage][7:0])
-                  == track_value);
+              assert ((lane_block[stage][7:0] ^ line_tweak[stage][7:0]) == track_value);
             end
             if (lane_tag[stage].tail && !lane_tag[stage].fail && !line_key_fail[stage]) begin
               assert (dut.side_tail_q[7:0] == track_value);
@@ -800,15 +807,16 @@ module sj_xts_seq_fv
       end
       if (dut.s2_valid_q && dut.s2_q.lane_valid[0] && (dut.s2_q.ctx == track_ctx)) begin
         if (seen == int'(track_ahead)) begin
-          track_s2_piece : assert (track_in_q && (dut.s2_q.lane[0].bytes == track_bytes_q)
+          track_s2_piece :
+          assert (track_in_q && (dut.s2_q.lane[0].bytes == track_bytes_q)
               && (dut.s2_q.lane[0].hold == track_hold_q) && (dut.s2_q.lane[0].tail == track_tail_q)
               && (dut.s2_q.lane[0].chunk_last == track_last_q)
               && (dut.s2_q.lane[0].fail || !track_fail_q));
           if (dut.s2_q.lane[0].fail || dut.s2_q.lane[0].tail) begin
             track_s2_zero : assert (dut.s2_q.lane[0].block == '0);
           end else begin
-            track_s2_value : assert ((dut.s2_q.lane[0].block[7:0] ^ dut.s2_q.lane[0].tweak[7:0])
-                == track_value);
+            track_s2_value :
+            assert ((dut.s2_q.lane[0].block[7:0] ^ dut.s2_q.lane[0].tweak[7:0]) == track_value);
           end
           if (dut.s2_q.lane[0].tail && !dut.s2_q.lane[0].fail) begin
             track_s2_tail : assert (dut.s2_q.tail_block[7:0] == track_value);
@@ -818,7 +826,8 @@ module sj_xts_seq_fv
       end
       if (dut.s1_valid_q && dut.s1_q.lane_valid[0] && (dut.s1_q.group.ctx == track_ctx)) begin
         if (seen == int'(track_ahead)) begin
-          track_s1_piece : assert (track_in_q && (dut.s1_q.piece[0].bytes == track_bytes_q)
+          track_s1_piece :
+          assert (track_in_q && (dut.s1_q.piece[0].bytes == track_bytes_q)
               && (dut.s1_q.piece[0].hold == track_hold_q) && (dut.s1_q.piece[0].tail == track_tail_q)
               && (dut.s1_q.piece[0].out_last == track_last_q)
               && (dut.s1_q.piece[0].data[7:0] == track_value)
@@ -829,7 +838,8 @@ module sj_xts_seq_fv
       end
       if (skid_valid && (skid_group.ctx == track_ctx)) begin
         if (seen == int'(track_ahead)) begin
-          track_skid_piece : assert (track_in_q && (skid_piece.bytes == track_bytes_q)
+          track_skid_piece :
+          assert (track_in_q && (skid_piece.bytes == track_bytes_q)
               && (skid_piece.hold == track_hold_q) && (skid_piece.tail == track_tail_q)
               && (skid_piece.out_last == track_last_q) && (skid_piece.data[7:0] == track_value)
               && (skid_piece.fail || skid_group.fail || skid_group.idle || !track_fail_q));
@@ -842,36 +852,43 @@ module sj_xts_seq_fv
   // Lane requests planned a cycle ahead agree with stage 2 and the steal side
   always_comb begin
     if (rst_n) begin
-      plan_lane : assert (dut.lane_valid_q[0]
+      plan_lane :
+      assert (dut.lane_valid_q[0]
           == ((dut.issue_plan_q && dut.s2_q.lane_valid[0]) || dut.u_steal.recomb_plan_q));
       plan_stage : assert (!dut.issue_plan_q || dut.s2_valid_q);
-      stage_fail_zero : assert (!(dut.s2_valid_q && dut.s2_q.lane[0].fail)
-          || (dut.s2_q.lane[0].block == '0));
+      stage_fail_zero :
+      assert (!(dut.s2_valid_q && dut.s2_q.lane[0].fail) || (dut.s2_q.lane[0].block == '0));
       if (dut.u_beat_skid.held_valid_q && (int'(skid_group.ctx) >= NumCtx)) begin
-        skid_unknown_idle : assert (skid_group.idle
+        skid_unknown_idle :
+        assert (skid_group.idle
             && !(dut.u_beat_skid.held_data_q[PieceW] && (skid_piece.hold || skid_piece.tail)));
       end
       if (dut.s1_valid_q && (int'(dut.s1_q.group.ctx) >= NumCtx)) begin
-        s1_unknown_idle : assert (dut.s1_q.group.idle
+        s1_unknown_idle :
+        assert (dut.s1_q.group.idle
             && !(dut.s1_q.lane_valid[0] && (dut.s1_q.piece[0].hold || dut.s1_q.piece[0].tail)));
       end
       if (dut.s2_valid_q && (int'(dut.s2_q.ctx) >= NumCtx)) begin
-        s2_unknown_idle : assert (dut.s2_q.idle && (!dut.s2_q.lane_valid[0]
+        s2_unknown_idle :
+        assert (dut.s2_q.idle && (!dut.s2_q.lane_valid[0]
             || (dut.s2_q.lane[0].fail && !dut.s2_q.lane[0].hold && !dut.s2_q.lane[0].tail)));
       end
-      stage_tail : assert (!dut.s2_valid_q
+      stage_tail :
+      assert (!dut.s2_valid_q
           || (dut.s2_q.has_tail == (dut.s2_q.lane_valid[0] && dut.s2_q.lane[0].tail)));
       plan_one : assert (!(dut.issue_plan_q && dut.u_steal.recomb_plan_q));
       plan_recomb : assert (!dut.u_steal.recomb_plan_q || dut.u_steal.recomb_held_q);
       if (dut.u_steal.recomb_plan_q) begin
-        request_recomb : assert ((dut.lane0_req_q.block == dut.u_steal.recomb_pre_q)
+        request_recomb :
+        assert ((dut.lane0_req_q.block == dut.u_steal.recomb_pre_q)
             && dut.lane0_req_q.tag.recomb && !dut.lane0_req_q.tag.tweak
             && (dut.lane0_req_q.tag.ctx == dut.side_ctx_q)
             && (dut.lane0_req_q.tag.fail == dut.u_steal.recomb_cts_fail_q)
             && (dut.lane0_req_q.tag.bytes == FullBytes) && !dut.lane0_req_q.tag.hold
             && !dut.lane0_req_q.tag.tail && !dut.lane0_req_q.tag.chunk_last);
       end else if (dut.s2_valid_q) begin
-        request_stage : assert ((dut.lane0_req_q.block == dut.s2_q.lane[0].block)
+        request_stage :
+        assert ((dut.lane0_req_q.block == dut.s2_q.lane[0].block)
             && !dut.lane0_req_q.tag.recomb && !dut.lane0_req_q.tag.tweak
             && (dut.lane0_req_q.tag.ctx == dut.s2_q.ctx)
             && (dut.lane0_req_q.tag.fail == dut.s2_q.lane[0].fail)

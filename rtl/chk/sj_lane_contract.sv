@@ -5,7 +5,7 @@ module sj_lane_contract
   import sj_pkg::*;
 #(
     parameter bit Assume = 1'b0,
-    parameter int Lanes = 1
+    parameter int Lanes  = 1
 ) (
     input logic clk,
     input logic rst_n,

@@ -33,10 +33,10 @@ module sj_piece_contract
 
     // Place in its context's stream of each piece's byte 0, and its number
     // there. A recombined block gets those of its held block.
-    output logic [Lanes-1:0][     PlaceW-1:0] piece_place,
-    output logic [Lanes-1:0][PieceCountW-1:0] piece_index,
-    output logic [Lanes-1:0]                  piece_held,
-    output logic [     CountW-1:0]            outstanding
+    output logic [ Lanes-1:0][     PlaceW-1:0] piece_place,
+    output logic [ Lanes-1:0][PieceCountW-1:0] piece_index,
+    output logic [ Lanes-1:0]                  piece_held,
+    output logic [CountW-1:0]                  outstanding
 );
 
   localparam logic [PieceBytesW-1:0] FullBytes = PieceBytesW'(BlockW / 8);
@@ -117,9 +117,9 @@ module sj_piece_contract
       tail_index_q <= '0;
       recomb_q <= 1'b0;
     end else begin
-      place_q <= place_d;
-      count_q <= count_d;
-      held_q <= held_d;
+      place_q  <= place_d;
+      count_q  <= count_d;
+      held_q   <= held_d;
       recomb_q <= seq_cts_valid[0] && seq_cts_piece[0].recomb;
       if (tail_now) begin
         due_q <= 1'b1;
@@ -197,8 +197,9 @@ module sj_piece_contract
 
     // A chunk for a context out of range passes as failed pieces under its
     // own number
-    `SJ_CONTRACT(unknown_ctx_fails, !valid || known[lane]
-                 || (piece.fail && !(piece.hold || piece.tail || piece.recomb)))
+    `SJ_CONTRACT(
+        unknown_ctx_fails,
+        !valid || known[lane] || (piece.fail && !(piece.hold || piece.tail || piece.recomb)))
     `SJ_CONTRACT(bytes_in_range, !valid || ((piece.bytes != '0) && (piece.bytes <= FullBytes)))
     `SJ_CONTRACT(one_kind, !valid || ((32'(piece.hold) + 32'(piece.tail) + 32'(piece.recomb)) <= 1))
     `SJ_CONTRACT(hold_full, !valid || !(piece.hold || piece.recomb) || (piece.bytes == FullBytes))
