@@ -2,7 +2,7 @@
 enc_prove enc_plain default
 enc_cover enc_plain default
 enc_zero_control zero_bug default
-enc_plain_control plain_bug default
+enc_plain_control plain_bug
 enc_steal_control steal_bug default
 dec_prove dec_plain default
 dec_cover dec_plain default
