@@ -312,9 +312,8 @@ module sj_xts_seq_fv
     assume (int'(twk_seq_init_ctx) < NumCtx);
   end
 
-  // Stealing unit: one offer per tail, held until taken, joining the tail's
-  // bytes with the rest of the tracked context's held block; one held-block
-  // credit per held block
+  // Stealing unit. One offer per tail, held until taken, which joins the
+  // tail's bytes with the rest of the tracked context's held block.
   logic offer_due_q;
   logic offer_prev_q;
   logic [BlockW:0] offer_prev_block_q;
@@ -518,7 +517,6 @@ module sj_xts_seq_fv
           && (out.ctx == hard_ctx_q));
     end
   end
-
 
   // Helper assertions for k-induction. They tie the sequencer's pipeline,
   // oldest first (lane stages 1 and 0, stage 2, stage 1, the ingress skid),
