@@ -65,3 +65,29 @@ bind sj_top sj_piece_contract #(
     .piece_held    (),
     .outstanding   ()
 );
+
+bind sj_top sj_recomb_issue_contract #(
+    .Lanes(Lanes)
+) u_enc_recomb_issue_contract (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cts_seq_recomb_valid(cts_seq_recomb_valid[0]),
+    .seq_cts_recomb_ready(seq_cts_recomb_ready[0]),
+    .cts_seq_recomb_fail (cts_seq_recomb_fail[0]),
+    .seq_cts_valid       (seq_cts_valid[0]),
+    .seq_cts_piece       (seq_cts_piece[0]),
+    .recomb_taken        ()
+);
+
+bind sj_top sj_recomb_issue_contract #(
+    .Lanes(Lanes)
+) u_dec_recomb_issue_contract (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cts_seq_recomb_valid(cts_seq_recomb_valid[1]),
+    .seq_cts_recomb_ready(seq_cts_recomb_ready[1]),
+    .cts_seq_recomb_fail (cts_seq_recomb_fail[1]),
+    .seq_cts_valid       (seq_cts_valid[1]),
+    .seq_cts_piece       (seq_cts_piece[1]),
+    .recomb_taken        ()
+);
