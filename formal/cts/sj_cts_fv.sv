@@ -6,13 +6,15 @@ module sj_cts_fv
     parameter  int NumCtx  = 4,
     parameter  bit Helpers = 1'b1,
     localparam int IndexW  = $clog2(NumCtx),
-    localparam int Bytes   = BlockW / 8
+    localparam int Bytes   = BlockW / 8,
+    localparam int CreditW = $clog2(Lanes + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic       [Lanes-1:0] seq_cts_valid,
-    input seq_piece_t [Lanes-1:0] seq_cts_piece,
-    input logic                   seq_cts_recomb_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic       [  Lanes-1:0] seq_cts_valid,
+    input seq_piece_t [  Lanes-1:0] seq_cts_piece,
+    input logic                     seq_cts_recomb_ready,
+    input logic       [CreditW-1:0] eg_seq_credit
 );
 
   logic                    cts_seq_recomb_valid;
@@ -124,8 +126,7 @@ module sj_cts_fv
 
   assign handshake = cts_seq_recomb_valid && seq_cts_recomb_ready;
 
-  // Sequencer side of the stealing pairs: contexts with a parked held block,
-  // and the one pair out at a time
+  // Stealing pairs as the harness sees them, for the helpers and covers
   typedef enum logic [1:0] {
     PairIdle,
     PairTail,
@@ -165,48 +166,50 @@ module sj_cts_fv
     end
   end
 
-  // Finished pieces as the sequencer sends them
+  // Finished pieces as the sequencer sends them. Egress credits are free, so
+  // the credit bound never holds a piece back.
+  sj_piece_contract #(
+      .Assume     (1'b1),
+      .Lanes      (Lanes),
+      .NumCtx     (NumCtx),
+      .PlaceW     (4),
+      .PieceCountW(4)
+  ) u_piece_contract (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_cts_valid (seq_cts_valid),
+      .seq_cts_piece (seq_cts_piece),
+      .eg_seq_credit (eg_seq_credit),
+      .cts_seq_credit(cts_seq_credit),
+      .track_valid   (1'b0),
+      .track_ctx     ('0),
+      .track_piece   ('0),
+      .track_offset  ('0),
+      .track_plain   ('0),
+      .piece_place   (),
+      .piece_index   (),
+      .piece_held    (),
+      .outstanding   ()
+  );
+
+  sj_recomb_issue_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes)
+  ) u_recomb_issue_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .recomb_taken        ()
+  );
+
+  // Reset in the first cycle
   always_comb begin
     if (start_q) begin
       assume (!rst_n);
-    end
-
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (seq_cts_valid[lane]) begin
-        assume (32'(seq_cts_piece[lane].ctx) < NumCtx);
-        assume ($countones(
-            {seq_cts_piece[lane].hold, seq_cts_piece[lane].tail, seq_cts_piece[lane].recomb}
-        ) <= 1);
-        if (seq_cts_piece[lane].tail) begin
-          assume (seq_cts_piece[lane].bytes != '0 && 32'(seq_cts_piece[lane].bytes) < Bytes);
-        end
-      end
-    end
-    assume ($countones(lane_hold) <= 1);
-    assume ($countones(lane_tail) <= 1);
-
-    // A context parks one held block, and a hold beside a tail sits on an
-    // earlier lane
-    if (hold_seen) begin
-      assume (!parked_q[hold_index]);
-    end
-    if (hold_seen && tail_seen) begin
-      assume (lane_hold < lane_tail);
-    end
-
-    // One pair out at a time, and its recombined block comes back after the
-    // handshake, alone on lane 0, with its own context and at least its
-    // offer's fail flag
-    if (tail_seen) begin
-      assume (pair_q == PairIdle);
-    end
-    if (recomb_seen) begin
-      assume (pair_q == PairTaken && seq_cts_piece[0].ctx == pair_ctx_q);
-      assume (seq_cts_piece[0].fail || !pair_fail_q);
-      assume (seq_cts_valid == Lanes'(1));
-    end
-    for (int lane = 1; lane < Lanes; lane++) begin
-      assume (!(seq_cts_valid[lane] && seq_cts_piece[lane].recomb));
     end
   end
 
@@ -255,6 +258,13 @@ module sj_cts_fv
         assert (record_ok == '1);
         assert (!dut.u_steal_rec.entry_valid_q[1]);
         assert (dut.credit_q == u_recomb_contract.hold_prev_q);
+
+        // Sequencer contracts against the harness
+        assert (u_piece_contract.held_q == parked_q);
+        assert (u_piece_contract.due_q == (pair_q != PairIdle));
+        assert (!u_piece_contract.due_q || u_piece_contract.due_ctx_q == pair_ctx_q);
+        assert (u_recomb_issue_contract.taken_q == (pair_q == PairTaken));
+        assert (pair_q != PairTaken || u_recomb_issue_contract.taken_fail_q == pair_fail_q);
 
         // Pair stages
         assert ((pair_q == PairTail) == recomb_waiting);

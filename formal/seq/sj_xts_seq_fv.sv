@@ -174,6 +174,7 @@ module sj_xts_seq_fv
   logic [Lanes-1:0][IndexCountW-1:0] piece_index;
   logic [Lanes-1:0] piece_held;
   logic [$clog2(EgressDepth + 1)+1:0] outstanding;
+  logic recomb_taken;
 
   sj_lane_contract #(
       .Lanes(Lanes)
@@ -208,6 +209,19 @@ module sj_xts_seq_fv
       .piece_index   (piece_index),
       .piece_held    (piece_held),
       .outstanding   (outstanding)
+  );
+
+  sj_recomb_issue_contract #(
+      .Lanes(Lanes)
+  ) u_recomb_issue_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .recomb_taken        (recomb_taken)
   );
 
   // Tracked piece, picked by its context and its index in the context's
@@ -312,8 +326,27 @@ module sj_xts_seq_fv
     assume (int'(twk_seq_init_ctx) < NumCtx);
   end
 
-  // Stealing unit. One offer per tail, held until taken, which joins the
-  // tail's bytes with the rest of the tracked context's held block.
+  // Stealing unit, as its contract promises. The harness keeps its own view
+  // of the offer and the tracked context's held block for the helpers.
+  logic recomb_waiting;
+
+  sj_recomb_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_recomb_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .cts_seq_credit      (cts_seq_credit),
+      .recomb_waiting      (recomb_waiting)
+  );
+
   logic offer_due_q;
   logic offer_prev_q;
   logic [BlockW:0] offer_prev_block_q;
@@ -333,19 +366,6 @@ module sj_xts_seq_fv
     for (int index = 0; index < BlockW / 8; index++) begin
       join_block[8*index+:8] = (PieceBytesW'(index) < tail_bytes_q) ? tail_data_q[8*index+:8]
           : held_data_q[8*index+:8];
-    end
-  end
-
-  always_comb begin
-    if (cts_seq_recomb_valid) begin
-      assume (offer_due_q);
-      assume (cts_seq_recomb_fail || !tail_fail_q);
-      assume (cts_seq_recomb_fail || (tail_ctx_q != track_ctx)
-          || (!held_fail_q && (cts_seq_recomb_block == join_block)));
-    end
-    if (offer_prev_q) begin
-      assume (cts_seq_recomb_valid);
-      assume ({cts_seq_recomb_fail, cts_seq_recomb_block} == offer_prev_block_q);
     end
   end
 
@@ -377,13 +397,12 @@ module sj_xts_seq_fv
     end
   end
 
-  // Credits come back only for pieces out: the held block's from the stealing
-  // unit, every other piece's (a tail's for its C_m) from egress
+  // Egress credits come back only for pieces out other than held blocks (a
+  // tail's stands for its C_m)
   assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
   assign eg_sent   = CountW'(seq_cts_valid[0] && !seq_cts_piece[0].hold);
 
   always_comb begin
-    assume (!cts_seq_credit || (hold_credit_q != '0));
     assume (CountW'(eg_seq_credit) <= eg_credit_q);
   end
 
@@ -471,7 +490,6 @@ module sj_xts_seq_fv
 
   always_comb begin
     if (rst_n && out_valid && out.recomb) begin
-      recomb_fail_kept : assert (out.fail || !recomb_fail_q);
       recomb_value_out : assert (out.fail || (out.data == (recomb_block_q ^ RecombMask)));
     end
   end
@@ -748,6 +766,33 @@ module sj_xts_seq_fv
         end
       end
       offer_due_waits : assert (!offer_due_q || (dut.wait_q && u_piece_contract.due_q));
+
+      // Stealing unit contract against the harness
+      offer_due_contract : assert (offer_due_q == recomb_waiting);
+      offer_prev_contract :
+      assert ((offer_prev_q == u_recomb_contract.stalled_q) && (!offer_prev_q
+          || (offer_prev_block_q == {u_recomb_contract.stalled_fail_q,
+                                     u_recomb_contract.stalled_block_q})));
+      hold_credit_contract : assert (hold_credit_q == CountW'(u_recomb_contract.hold_prev_q));
+      held_contract : assert (u_recomb_contract.held_valid_q == u_piece_contract.held_q);
+      if (u_piece_contract.held_q[IndexW'(track_ctx)]) begin
+        held_track_contract :
+        assert ((u_recomb_contract.held_data_q[IndexW'(track_ctx)] == held_data_q)
+            && (u_recomb_contract.held_fail_q[IndexW'(track_ctx)] == held_fail_q));
+      end
+      if (offer_due_q) begin
+        offer_fail_contract : assert (!tail_fail_q || u_recomb_contract.expect_fail_q);
+        if (tail_ctx_q == track_ctx) begin
+          offer_join_contract :
+          assert (u_recomb_contract.expect_fail_q
+              || (!held_fail_q && (u_recomb_contract.expect_block_q == join_block)));
+        end
+      end
+      taken_contract :
+      assert (recomb_taken == ((dut.u_steal.recomb_held_q && dut.u_steal.recomb_acked_q)
+          || recomb_in_lane));
+      taken_fail_contract :
+      assert (!recomb_taken || (u_recomb_issue_contract.taken_fail_q == recomb_fail_q));
       if (dut.u_steal.recomb_held_q) begin
         held_waits : assert (dut.wait_q && u_piece_contract.due_q);
         held_fail_zero :
