@@ -345,6 +345,90 @@ module sj_ing_port_fv
     end
   end
 
+  // Contracts of the header port and the window, asserted
+  logic [$clog2(HeaderQueueDepth+1)-1:0] hdr_pending;
+
+  sj_hdr_contract #(
+      .Assume(1'b0),
+      .Lanes (Lanes)
+  ) u_hdr_contract (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tvalid         (s_tvalid),
+      .s_tready         (s_tready),
+      .s_tlast          (s_tlast),
+      .s_tuser_ctx      (s_tuser_ctx),
+      .s_tuser_bytes    (s_tuser_bytes),
+      .ing_ctx_hdr_valid(ing_ctx_hdr_valid),
+      .ctx_ing_hdr_ready(ctx_ing_hdr_ready),
+      .ing_ctx_hdr      (ing_ctx_hdr),
+      .hdr_pending      (hdr_pending)
+  );
+
+  sj_window_contract #(
+      .Assume(1'b0),
+      .Lanes (Lanes)
+  ) u_window_contract (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cbuf_rpk_count (cbuf_rpk_count),
+      .cbuf_rpk_data  (cbuf_rpk_data),
+      .cbuf_rpk_failed(cbuf_rpk_failed),
+      .cbuf_rpk_last  (cbuf_rpk_last),
+      .rpk_cbuf_pop   (rpk_cbuf_pop)
+  );
+
+  // Induction helpers for the contracts: the owed headers are the ones in the
+  // header queue and register, and the window shadow is the window itself
+  logic owed_stored;
+  logic window_stored;
+
+  always_comb begin
+    owed_stored = 32'(hdr_pending) == 32'(hdr_held_count_q)
+        && u_hdr_contract.in_chunk_q == in_chunk_q
+        && (!in_chunk_q || u_hdr_contract.beats_left_q == beats_left_q)
+        && 2'(u_hdr_contract.owed_wr_q - u_hdr_contract.owed_rd_q) == 2'(hdr_pending);
+    for (int i = 0; i < HeaderQueueDepth; i++) begin
+      if (32'(i) < 32'(u_port.hdrq_count)) begin
+        if (u_hdr_contract.owed_q[2'(u_hdr_contract.owed_rd_q+2'(i))]
+            != u_port.u_hdr_queue.mem_q[2'(u_port.u_hdr_queue.rd_ptr_q+2'(i))]) begin
+          owed_stored = 1'b0;
+        end
+      end else if (32'(i) < 32'(hdr_pending)) begin
+        if (u_hdr_contract.owed_q[2'(u_hdr_contract.owed_rd_q+2'(i))] != u_port.hdr_q) begin
+          owed_stored = 1'b0;
+        end
+      end
+    end
+
+    for (int i = 0; i < HeaderQueueDepth; i++) begin
+      if (u_hdr_contract.owed_q[i].bytes == '0
+          || u_hdr_contract.owed_q[i].bytes > ChunkBytesW'(MaxChunkBytes)
+          || (u_hdr_contract.owed_q[i].bad && u_hdr_contract.owed_q[i].bytes != ChunkBytesW'(BeatBytes))) begin
+        if (2'(2'(i) - u_hdr_contract.owed_rd_q) < 2'(hdr_pending) || hdr_pending == 3'd4) begin
+          owed_stored = 1'b0;
+        end
+      end
+    end
+
+    window_stored = u_window_contract.kept_q <= u_cbuf.window_count_q;
+    for (int i = 0; i < 2; i++) begin
+      if (2'(i) < u_window_contract.kept_q && 32'(i) + 32'(u_window_contract.pop_q) < 2) begin
+        if (u_window_contract.shown_q[32'(i)+32'(u_window_contract.pop_q)]
+            != {u_cbuf.window_q[i].data, u_cbuf.window_q[i].failed, u_cbuf.window_q[i].last}) begin
+          window_stored = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      owed_headers_stored : assert (owed_stored);
+      window_shadow_stored : assert (window_stored);
+    end
+  end
+
   // Reachability
   always_comb begin
     if (rst_n) begin
