@@ -19,7 +19,8 @@ module sj_group_contract
     input logic   [Lanes-1:0] ing_seq_lane_valid,
     input piece_t [Lanes-1:0] ing_seq_piece,
 
-    // Stream place of each lane's first byte in its context
+    // Place of each lane's first byte in its context's stream, or in the
+    // context's stream of idle chunks for an idle group
     output logic [Lanes-1:0][PlaceW-1:0] piece_place,
     output logic                         group_tracked
 );
@@ -57,6 +58,8 @@ module sj_group_contract
 
   // Per-context stream place and open held block
   logic [NumCtx-1:0][PlaceW-1:0] place_q;
+  logic [NumCtx-1:0][PlaceW-1:0] idle_place_q;
+  logic [PlaceW-1:0]             group_place;
   logic [NumCtx-1:0]             hold_open_q;
   logic [PlaceW-1:0]             group_bytes;
   logic                          hold_open;
@@ -70,9 +73,10 @@ module sj_group_contract
     lanes_ok = ing_seq_lane_valid[0];
     pieces_ok = 1'b1;
     pairs_ok = 1'b1;
+    group_place = ing_seq_group.idle ? idle_place_q[ctx] : place_q[ctx];
     hold_open = group_tracked && hold_open_q[ctx];
     for (int i = 0; i < Lanes; i++) begin
-      piece_place[i] = place_q[ctx] + group_bytes;
+      piece_place[i] = group_place + group_bytes;
       if (ing_seq_lane_valid[i]) begin
         group_bytes = group_bytes + PlaceW'(ing_seq_piece[i].bytes);
         if (ing_seq_piece[i].bytes == '0 || ing_seq_piece[i].bytes > PieceBytesW'(16)
@@ -85,7 +89,7 @@ module sj_group_contract
             && ing_seq_lane_valid[(i+1)%Lanes]) begin
           pieces_ok = 1'b0;
         end
-        if (group_tracked && (hold_open != ing_seq_piece[i].tail)) begin
+        if (group_tracked && !ing_seq_group.idle && (hold_open != ing_seq_piece[i].tail)) begin
           pairs_ok = 1'b0;
         end
         hold_open = ing_seq_piece[i].hold;
@@ -99,11 +103,16 @@ module sj_group_contract
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      place_q     <= '0;
-      hold_open_q <= '0;
+      place_q      <= '0;
+      idle_place_q <= '0;
+      hold_open_q  <= '0;
     end else if (take && group_tracked) begin
-      place_q[ctx]     <= place_q[ctx] + group_bytes;
-      hold_open_q[ctx] <= hold_open_end;
+      if (ing_seq_group.idle) begin
+        idle_place_q[ctx] <= idle_place_q[ctx] + group_bytes;
+      end else begin
+        place_q[ctx]     <= place_q[ctx] + group_bytes;
+        hold_open_q[ctx] <= hold_open_end;
+      end
     end
   end
 
