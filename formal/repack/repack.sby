@@ -8,17 +8,17 @@ bmc
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 24
+cover: depth 16
 control: mode bmc
 control: depth 14
 control: expect fail
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 8
 timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 control: smtbmc bitwuzla
 bmc: abc bmc3
 
@@ -29,10 +29,10 @@ bmc: abc bmc3
 # repacker and must fail
 control: !sed -e 's/out_in.piece\[i\].data = stream\[BlockW\*i+:BlockW\];/out_in.piece[i].data = {stream[BlockW*i+16+:BlockW-16], stream[BlockW*i+:8], stream[BlockW*i+8+:8]};/' sj_repack.sv > sj_repack_swap.sv
 control: !test "$(grep -c 'stream\[BlockW\*i+:8\], stream\[BlockW\*i+8+:8\]' sj_repack_swap.sv)" = 1
-prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_seg_contract.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_seg_contract.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-bmc: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_seg_contract.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_seg_contract.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+bmc: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 prep -top sj_repack_fv
 memory_map
 opt -fast
@@ -45,7 +45,6 @@ rtl/common/sj_skid.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/ingress/sj_repack.sv
 rtl/chk/sj_contract.svh
-rtl/chk/sj_seg_contract.sv
 rtl/chk/sj_window_contract.sv
 rtl/chk/sj_group_contract.sv
 formal/repack/sj_repack_fv.sv

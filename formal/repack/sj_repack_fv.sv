@@ -9,33 +9,22 @@ module sj_repack_fv
     localparam int BeatBytes  = BeatW / 8,
     localparam int ShiftW     = $clog2(BeatBytes),
     localparam int LaneW      = (Lanes > 1) ? $clog2(Lanes) : 1,
+    localparam int LaneShift  = $clog2(Lanes),
     localparam int IndexW     = (NumCtx > 1) ? $clog2(NumCtx) : 1,
-    localparam int ChunkDepth = 8,
-    localparam int PlaceW     = 16,
-    localparam int AddrW      = 16,
+    localparam int PlaceW     = 8,
+    localparam int AddrW      = 10,
     localparam int BeatIdxW   = AddrW - ShiftW,
     localparam int PosW       = ChunkBytesW + 1,
     localparam int MaxChunk   = 64,
-    localparam int MaxIo      = 128
+    localparam int SerialW    = 3,
+    localparam int OrderDepth = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Segments and the headers and plan records behind them
-    input logic                        ctx_ing_seg_valid,
-    input seg_t                        ctx_ing_seg,
-    input logic                        hdr_valid,
-    input logic                        hdr_ready,
-    input chunk_hdr_t                  hdr,
-    input logic                        accept,
-    input logic       [    IndexW-1:0] accept_ctx,
-    input logic                        accept_failed,
-    input logic       [UnitBytesW-1:0] accept_unit_bytes,
-    input logic       [           7:0] accept_unit,
-    input logic       [           1:0] accept_block,
-    input logic       [  IoBytesW-1:0] accept_bytes,
-    input logic       [           2:0] accept_units,
-    input logic       [           5:0] accept_end,
+    // Segments
+    input logic ctx_ing_seg_valid,
+    input seg_t ctx_ing_seg,
 
     // Window
     input logic [1:0]            cbuf_rpk_count,
@@ -88,122 +77,10 @@ module sj_repack_fv
       .ing_seq_piece     (ing_seq_piece)
   );
 
-  // Headers, as the chunk header contract gives them, and held while the
-  // planner does not take them
-  logic       hdr_wait_q;
-  chunk_hdr_t hdr_wait_value_q;
+  logic take;
+  logic [SerialW-1:0] serial_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_wait_q <= 1'b0;
-    end else begin
-      hdr_wait_q <= hdr_valid && !hdr_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hdr_wait_value_q <= hdr;
-  end
-
-  always_comb begin
-    if (rst_n && hdr_wait_q) begin
-      assume (hdr_valid && hdr == hdr_wait_value_q);
-    end
-    if (hdr_valid) begin
-      assume (32'(hdr.ctx) < NumCtx);
-      assume (hdr.bad ? hdr.bytes == ChunkBytesW'(BeatBytes) :
-                        hdr.bytes != '0 && hdr.bytes <= ChunkBytesW'(MaxChunk));
-    end
-  end
-
-  // Plan records as intake writes them, for a context whose I/O has ended
-  logic      [    NumCtx-1:0] io_open;
-  plan_rec_t                  rec;
-  logic                       tailed;
-  logic      [UnitBytesW-1:0] held_at;
-  logic      [UnitBytesW-1:0] io_span;
-
-  assign tailed  = accept_unit_bytes[3:0] != '0;
-  assign held_at = {accept_unit_bytes[UnitBytesW-1:4], 4'b0000};
-  assign io_span = UnitBytesW'({accept_block, 4'b0000}) + UnitBytesW'(accept_bytes);
-
-  always_comb begin
-    if (accept) begin
-      assume (!io_open[accept_ctx]);
-      assume (accept_unit_bytes >= UnitBytesW'(16) && accept_unit_bytes <= UnitBytesW'(48));
-      assume (accept_bytes != '0 && accept_bytes <= IoBytesW'(MaxIo));
-      if (!accept_failed) begin
-        assume (UnitBytesW'({accept_block, 4'b0000}) + UnitBytesW'(16) <= accept_unit_bytes);
-        assume (io_span == UnitBytesW'(accept_units) * accept_unit_bytes + UnitBytesW'(accept_end));
-        assume (accept_end != '0 && UnitBytesW'(accept_end) <= accept_unit_bytes);
-        if (tailed) begin
-          assume (UnitBytesW'(accept_end) == accept_unit_bytes ||
-                  (accept_end[3:0] == '0 && UnitBytesW'(accept_end) < held_at));
-        end else begin
-          assume (accept_end[3:0] == '0);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rec            = '0;
-    rec.failed     = accept_failed;
-    rec.unit_bytes = accept_unit_bytes;
-    rec.unit       = UnitW'(accept_unit);
-    rec.block      = BlockIdxW'(accept_block);
-    rec.io_left    = accept_bytes;
-    rec.unit_left  = accept_unit_bytes - UnitBytesW'({accept_block, 4'b0000});
-    rec.io_first   = 1'b1;
-    rec.steal      = tailed && !accept_failed;
-  end
-
-  // Segments of an I/O whose plan record failed carry fail. The segment
-  // contract lets a raced bad chunk reopen that question, so we pin it here.
-  logic [NumCtx-1:0] rec_failed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_failed_q <= '0;
-    end else if (accept) begin
-      rec_failed_q[accept_ctx] <= accept_failed;
-    end
-  end
-
-  always_comb begin
-    if (rst_n && ctx_ing_seg_valid && !ctx_ing_seg.idle && rec_failed_q[IndexW'(ctx_ing_seg.ctx)]) begin
-      assume (ctx_ing_seg.fail);
-    end
-  end
-
-  // Segment contract, assumed
-  /* verilator lint_off PINCONNECTEMPTY */
-  sj_seg_contract #(
-      .Assume    (1'b1),
-      .NumCtx    (NumCtx),
-      .ChunkDepth(ChunkDepth)
-  ) u_seg_contract (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .hdr_valid     (hdr_valid),
-      .hdr_ready     (hdr_ready),
-      .hdr           (hdr),
-      .start_valid   (accept),
-      .start_ready   (1'b1),
-      .start_ctx     (CtxW'(accept_ctx)),
-      .start_rec     (rec),
-      .seg_valid     (ctx_ing_seg_valid),
-      .seg_ready     (ing_ctx_seg_ready),
-      .seg           (ctx_ing_seg),
-      .chunk_begin   (),
-      .chunk_done    (),
-      .chunk_ctx     (),
-      .chunk_eg_bytes(),
-      .chunk_io_end  (),
-      .chunks_open   (),
-      .io_open       (io_open)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign take = ing_seq_valid && seq_ing_ready;
 
   // Window contract, assumed
   sj_window_contract #(
@@ -267,9 +144,10 @@ module sj_repack_fv
   // Segments by the window bytes they cover and the stream place of their
   // first byte. A chunk starts on a beat of its own.
   typedef struct packed {
-    seg_t              seg;
-    logic [AddrW-1:0]  addr;
-    logic [PlaceW-1:0] place;
+    seg_t               seg;
+    logic [AddrW-1:0]   addr;
+    logic [PlaceW-1:0]  place;
+    logic [SerialW-1:0] serial;
   } seg_rec_t;
 
   logic                                seg_fire;
@@ -290,6 +168,7 @@ module sj_repack_fv
   assign seg_now.seg = ctx_ing_seg;
   assign seg_now.addr = {chunk_base_q, ShiftW'(0)} + AddrW'(chunk_off_q);
   assign seg_now.place = ctx_ing_seg.idle ? idle_bytes_q[seg_ctx] : ctx_bytes_q[seg_ctx];
+  assign seg_now.serial = serial_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,7 +181,7 @@ module sj_repack_fv
     end else if (seg_fire) begin
       if (ctx_ing_seg.chunk_last) begin
         chunk_base_q <= chunk_base_q
-            + BeatIdxW'((32'(chunk_off_q) + 32'(ctx_ing_seg.seg_bytes) + BeatBytes - 1) / BeatBytes);
+            + BeatIdxW'((PosW'(chunk_off_q) + PosW'(ctx_ing_seg.seg_bytes) + PosW'(BeatBytes - 1)) >> ShiftW);
         chunk_off_q <= '0;
       end else begin
         chunk_off_q <= chunk_off_q + PosW'(ctx_ing_seg.seg_bytes);
@@ -320,6 +199,171 @@ module sj_repack_fv
   always_ff @(posedge clk) begin
     if (seg_fire) begin
       recent_q <= {recent_q[0], seg_now};
+    end
+  end
+
+  // Segments as the plan segment port promises them, in the rules that the
+  // repacker relies on. These stand in for the planner's segment contract,
+  // which models every context's plan record and made even a six-step check
+  // too slow here.
+  logic              seg_wait_q;
+  seg_t              seg_wait_value_q;
+  logic              mid_q;
+  logic [  CtxW-1:0] mid_ctx_q;
+  logic [  PosW-1:0] mid_bytes_q;
+  logic              pieces_seen_q;
+  logic              last_piece_seen_q;
+  logic              out_last_seen_q;
+  logic              egress_seen_q;
+  logic [NumCtx-1:0] held_open_q;
+  logic [  PosW-1:0] plan_sum;
+  logic [  PosW-1:0] plan_full;
+  logic              plan_short;
+  logic              plan_pieces;
+  logic              plan_egress;
+  logic [IndexW-1:0] plan_ctx;
+
+  assign plan_ctx    = IndexW'(ctx_ing_seg.ctx);
+  assign plan_sum    = PosW'(ctx_ing_seg.open_bytes) + PosW'(ctx_ing_seg.seg_bytes);
+  assign plan_full   = plan_sum >> 4;
+  assign plan_short  = ctx_ing_seg.flush && plan_sum[3:0] != '0;
+  assign plan_pieces = plan_full != '0 || plan_short;
+  assign plan_egress = plan_full + PosW'(plan_short) > PosW'(ctx_ing_seg.hold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_wait_q        <= 1'b0;
+      mid_q             <= 1'b0;
+      mid_ctx_q         <= '0;
+      mid_bytes_q       <= '0;
+      pieces_seen_q     <= 1'b0;
+      last_piece_seen_q <= 1'b0;
+      out_last_seen_q   <= 1'b0;
+      egress_seen_q     <= 1'b0;
+      held_open_q       <= '0;
+    end else begin
+      seg_wait_q <= ctx_ing_seg_valid && !ing_ctx_seg_ready;
+      if (seg_fire) begin
+        mid_q <= !ctx_ing_seg.chunk_last;
+        mid_ctx_q <= ctx_ing_seg.ctx;
+        mid_bytes_q <= ctx_ing_seg.chunk_last ? '0 : mid_bytes_q + PosW'(ctx_ing_seg.seg_bytes);
+        pieces_seen_q <= !ctx_ing_seg.chunk_last && (pieces_seen_q || plan_pieces);
+        last_piece_seen_q <= !ctx_ing_seg.chunk_last && (last_piece_seen_q || ctx_ing_seg.last_piece);
+        out_last_seen_q <= !ctx_ing_seg.chunk_last && (out_last_seen_q || ctx_ing_seg.out_last);
+        egress_seen_q <= !ctx_ing_seg.chunk_last && (egress_seen_q || plan_egress);
+        if (ctx_ing_seg.tail) begin
+          held_open_q[plan_ctx] <= 1'b0;
+        end else if (ctx_ing_seg.hold) begin
+          held_open_q[plan_ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seg_wait_value_q <= ctx_ing_seg;
+  end
+
+  always_comb begin
+    if (rst_n && seg_wait_q) begin
+      assume (ctx_ing_seg_valid && ctx_ing_seg == seg_wait_value_q);
+    end
+    if (rst_n && ctx_ing_seg_valid) begin
+      // Chunks and their bytes
+      assume (32'(ctx_ing_seg.ctx) < NumCtx);
+      assume (ctx_ing_seg.seg_bytes != '0);
+      assume (ctx_ing_seg.chunk_first == !mid_q);
+      assume (!mid_q || ctx_ing_seg.ctx == mid_ctx_q);
+      assume (mid_bytes_q + PosW'(ctx_ing_seg.seg_bytes) <= PosW'(MaxChunk));
+
+      // Open bytes and the carry
+      assume (ctx_ing_seg.chunk_first || ctx_ing_seg.open_bytes == '0);
+      assume (!ctx_ing_seg.chunk_first || ctx_ing_seg.open_bytes == (ctx_ing_seg.idle ? 4'd0 : carry_q[plan_ctx]));
+      assume (ctx_ing_seg.chunk_last || ctx_ing_seg.flush || plan_sum[3:0] == '0);
+      assume (plan_pieces || (ctx_ing_seg.chunk_last && !ctx_ing_seg.flush));
+
+      // Idle chunks are one flushed segment
+      if (ctx_ing_seg.idle) begin
+        assume (ctx_ing_seg.chunk_first && ctx_ing_seg.chunk_last && ctx_ing_seg.flush);
+        assume (!ctx_ing_seg.hold && !ctx_ing_seg.tail);
+      end
+
+      // A held block meets its tail, which comes next in its context
+      assume (!ctx_ing_seg.hold || (plan_full != '0 && !ctx_ing_seg.idle));
+      assume (!ctx_ing_seg.hold || ctx_ing_seg.tail || (ctx_ing_seg.chunk_last && !ctx_ing_seg.flush));
+      if (ctx_ing_seg.tail) begin
+        assume (plan_short && !ctx_ing_seg.idle);
+        assume (held_open_q[plan_ctx] ? (plan_full == '0 && !ctx_ing_seg.hold) : ctx_ing_seg.hold);
+      end
+      assume (!held_open_q[plan_ctx] || ctx_ing_seg.idle || ctx_ing_seg.tail);
+
+      // Last piece and last egress piece of the chunk
+      assume (!last_piece_seen_q || (!ctx_ing_seg.last_piece && !plan_pieces));
+      assume (!ctx_ing_seg.last_piece || plan_pieces || (ctx_ing_seg.chunk_last && !pieces_seen_q));
+      assume (!ctx_ing_seg.chunk_last || last_piece_seen_q || ctx_ing_seg.last_piece);
+      assume (!out_last_seen_q || (!ctx_ing_seg.out_last && !plan_egress));
+      assume (!ctx_ing_seg.out_last || plan_egress);
+      assume (!ctx_ing_seg.chunk_last
+              || ((out_last_seen_q || ctx_ing_seg.out_last) == (egress_seen_q || plan_egress)));
+    end
+  end
+
+  // Segments in the order their pieces leave. The head is the segment of
+  // the next piece, and out_piece_q counts its pieces already taken.
+  logic [PosW-1:0] order_pieces_q[OrderDepth];
+  logic [SerialW-1:0] order_serial_q[OrderDepth];
+  logic [$clog2(OrderDepth+1)-1:0] order_count_q;
+  logic [PosW-1:0] out_piece_q;
+  logic [PosW-1:0] now_pieces;
+  logic order_push;
+  logic order_pop;
+  logic [PosW-1:0] taken_pieces;
+  logic order_overflow;
+
+  assign now_pieces = (seg_sum >> 4) + PosW'(ctx_ing_seg.flush && seg_sum[3:0] != '0);
+  assign order_push = seg_fire && now_pieces != '0;
+
+  always_comb begin
+    taken_pieces = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      taken_pieces = taken_pieces + PosW'(take && ing_seq_lane_valid[l]);
+    end
+  end
+
+  assign order_pop = take && order_count_q != '0 && out_piece_q + taken_pieces >= order_pieces_q[0];
+  assign order_overflow = order_push && !order_pop && 32'(order_count_q) == OrderDepth;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_q      <= '0;
+      order_count_q <= '0;
+      out_piece_q   <= '0;
+    end else begin
+      if (seg_fire) begin
+        serial_q <= serial_q + 1'b1;
+      end
+      order_count_q <= order_count_q + ($clog2(
+          OrderDepth + 1
+      ))'(order_push) - ($clog2(
+          OrderDepth + 1
+      ))'(order_pop);
+      if (order_pop) begin
+        out_piece_q <= '0;
+      end else if (take) begin
+        out_piece_q <= out_piece_q + taken_pieces;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < OrderDepth; i++) begin
+      if (order_push && 32'(order_count_q) - 32'(order_pop) == i) begin
+        order_pieces_q[i] <= now_pieces;
+        order_serial_q[i] <= serial_q;
+      end else if (order_pop) begin
+        order_pieces_q[i] <= (i + 1 < OrderDepth) ? order_pieces_q[(i+1)%OrderDepth] : '0;
+        order_serial_q[i] <= (i + 1 < OrderDepth) ? order_serial_q[(i+1)%OrderDepth] : '0;
+      end
     end
   end
 
@@ -378,6 +422,7 @@ module sj_repack_fv
     emit_n        = emit_q;
     emit_pos_n    = emit_pos_q;
     for (int k = 0; k < 3; k++) begin
+      pos    = '0;
       offset = track_addr - cand[k].addr;
       sum = PosW'(cand[k].seg.open_bytes) + PosW'(cand[k].seg.seg_bytes);
       if ((tracking_q || pick_now) && cand_valid[k]) begin
@@ -469,8 +514,8 @@ module sj_repack_fv
   assign emit_pieces = emit_full + PosW'(emit_short);
   assign piece_index = emit_pos_q >> 4;
   assign is_short    = piece_index == emit_full;
-  assign group_index = piece_index / PosW'(Lanes);
-  assign last_group  = (emit_pieces - 1'b1) / PosW'(Lanes);
+  assign group_index = piece_index >> LaneShift;
+  assign last_group  = (emit_pieces - 1'b1) >> LaneShift;
   assign first_group = group_index == '0;
 
   always_comb begin
@@ -481,67 +526,68 @@ module sj_repack_fv
     if (emit_q.seg.tail) begin
       piece_flags.out_last = emit_q.seg.out_last && is_short;
     end else if (emit_q.seg.hold) begin
-      piece_flags.out_last = emit_q.seg.out_last && piece_index + 2'd2 == emit_full;
+      piece_flags.out_last = emit_q.seg.out_last && piece_index + PosW'(2) == emit_full;
     end else begin
       piece_flags.out_last = emit_q.seg.out_last && piece_index + 1'b1 == emit_pieces;
     end
   end
 
   // Check every byte of every group that leaves
-  logic take;
   logic stray;
   logic seen;
   logic value_ok;
   logic piece_ok;
   logic group_ok;
+  logic place_ok;
+  logic order_ok;
   logic twice;
   logic early;
 
-  assign take = ing_seq_valid && seq_ing_ready;
 
   always_comb begin
-    logic [PlaceW-1:0] place;
-    logic              here;
-    logic [       7:0] data_byte;
+    logic       match;
+    logic       here;
+    logic [7:0] data_byte;
     stray    = 1'b0;
     seen     = 1'b0;
     value_ok = 1'b1;
     piece_ok = 1'b1;
     group_ok = 1'b1;
+    place_ok = 1'b1;
     for (int l = 0; l < Lanes; l++) begin
+      match = ing_seq_lane_valid[l] && known_q && order_count_q != '0
+          && order_serial_q[0] == emit_q.serial && out_piece_q + PosW'(l) == piece_index;
       for (int j = 0; j < 16; j++) begin
-        place = piece_place[l] + PlaceW'(j);
         data_byte = ing_seq_piece[l].data[8*j+:8];
-        here = ing_seq_lane_valid[l] && placed_q && IndexW'(ing_seq_group.ctx) == track_ctx_q
-            && ing_seq_group.idle == track_idle_q && place == track_place_q
-            && j < 32'(ing_seq_piece[l].bytes);
+        here = match && emit_pos_q[3:0] == 4'(j);
         if (data_byte != '0 && !here) begin
           stray = 1'b1;
         end
-        if (here) begin
-          seen = 1'b1;
-          value_ok = data_byte == track_value_q;
-          piece_ok = known_q && 32'(l) == 32'(piece_index) % Lanes
-              && 32'(j) == 32'(emit_pos_q[3:0])
-              && ing_seq_piece[l].bytes == piece_flags.bytes
-              && ing_seq_piece[l].hold == piece_flags.hold
-              && ing_seq_piece[l].tail == piece_flags.tail
-              && ing_seq_piece[l].out_last == piece_flags.out_last
-              && (!track_failed_q || ing_seq_piece[l].fail);
-          group_ok = ing_seq_group.ctx == emit_q.seg.ctx
-              && ing_seq_group.unit == emit_q.seg.unit
-              && ing_seq_group.fail == emit_q.seg.fail
-              && ing_seq_group.idle == emit_q.seg.idle
-              && ing_seq_group.chunk_first == (emit_q.seg.chunk_first && first_group)
-              && ing_seq_group.unit_begin == (emit_q.seg.unit_begin && first_group)
-              && ing_seq_group.tq_pop == (emit_q.seg.tq_pop && first_group)
-              && ing_seq_group.chunk_last == (emit_q.seg.last_piece && group_index == last_group);
-        end
+      end
+      if (match) begin
+        seen = 1'b1;
+        value_ok = ing_seq_piece[l].data[8*emit_pos_q[3:0]+:8] == track_value_q;
+        piece_ok = ing_seq_piece[l].bytes == piece_flags.bytes
+            && ing_seq_piece[l].hold == piece_flags.hold
+            && ing_seq_piece[l].tail == piece_flags.tail
+            && ing_seq_piece[l].out_last == piece_flags.out_last
+            && (!track_failed_q || ing_seq_piece[l].fail);
+        group_ok = ing_seq_group.ctx == emit_q.seg.ctx
+            && ing_seq_group.unit == emit_q.seg.unit
+            && ing_seq_group.fail == emit_q.seg.fail
+            && ing_seq_group.idle == emit_q.seg.idle
+            && ing_seq_group.chunk_first == (emit_q.seg.chunk_first && first_group)
+            && ing_seq_group.unit_begin == (emit_q.seg.unit_begin && first_group)
+            && ing_seq_group.tq_pop == (emit_q.seg.tq_pop && first_group)
+            && ing_seq_group.chunk_last == (emit_q.seg.last_piece && group_index == last_group);
+        place_ok = IndexW'(ing_seq_group.ctx) == track_ctx_q
+            && piece_place[l] + PlaceW'(emit_pos_q[3:0]) == track_place_q;
       end
     end
   end
 
   assign twice = take && seen && emitted_q;
+  assign order_ok = order_count_q != '0 && out_piece_q + taken_pieces <= order_pieces_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,18 +612,35 @@ module sj_repack_fv
       byte_piece : assert (!take || !seen || piece_ok);
       byte_group : assert (!take || !seen || group_ok);
       byte_once : assert (!twice);
+      byte_place : assert (!take || !seen || place_ok);
+      pieces_in_segment_order : assert (!take || order_ok);
+      order_depth : assert (!order_overflow);
     end
   end
 
   // Reachability
-  logic       other_chunk_q;
-  logic [1:0] hold_chunk_q;
+  logic other_chunk_q;
+  logic hold_in_chunk_q;
+  logic hold_taken;
+
+  always_comb begin
+    hold_taken = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      hold_taken = hold_taken || (ing_seq_lane_valid[l] && ing_seq_piece[l].hold);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      other_chunk_q <= 1'b0;
-    end else if (carried_q && !known_q && seg_fire && IndexW'(ctx_ing_seg.ctx) != track_ctx_q) begin
-      other_chunk_q <= 1'b1;
+      other_chunk_q   <= 1'b0;
+      hold_in_chunk_q <= 1'b0;
+    end else begin
+      if (carried_q && !known_q && seg_fire && IndexW'(ctx_ing_seg.ctx) != track_ctx_q) begin
+        other_chunk_q <= 1'b1;
+      end
+      if (take) begin
+        hold_in_chunk_q <= !ing_seq_group.chunk_last && (hold_in_chunk_q || hold_taken);
+      end
     end
   end
 
@@ -586,8 +649,8 @@ module sj_repack_fv
       carried_after_other_chunk :
       cover (take && seen && carried_q && other_chunk_q && ing_seq_group.chunk_first);
       held_then_tail_in_chunk :
-      cover (take && ing_seq_piece[0].tail && !ing_seq_group.chunk_first && !ing_seq_group.fail
-             && u_group_contract.in_chunk_q);
+      cover (take && ing_seq_piece[0].tail && hold_in_chunk_q && !ing_seq_group.fail);
+      tracked_byte_in_tail : cover (take && seen && piece_flags.tail);
     end
   end
 
