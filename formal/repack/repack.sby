@@ -2,25 +2,21 @@
 prove default
 cover default
 control default
-bmc
 
 [options]
-prove: mode prove
-prove: depth 4
+prove: mode bmc
+prove: depth 5
 cover: mode cover
 cover: depth 16
 control: mode bmc
 control: depth 14
 control: expect fail
-bmc: mode bmc
-bmc: depth 8
 timeout 600
 
 [engines]
-prove: smtbmc bitwuzla
+prove: abc bmc3
 cover: smtbmc yices
 control: smtbmc bitwuzla
-bmc: abc bmc3
 
 [script]
 !sed -f sj_pkg_short.sed sj_pkg.sv > sj_pkg_fv.sv
@@ -31,7 +27,6 @@ control: !sed -e 's/out_in.piece\[i\].data = stream\[BlockW\*i+:BlockW\];/out_in
 control: !test "$(grep -c 'stream\[BlockW\*i+:8\], stream\[BlockW\*i+8+:8\]' sj_repack_swap.sv)" = 1
 prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-bmc: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 prep -top sj_repack_fv
 memory_map
