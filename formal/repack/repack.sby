@@ -2,21 +2,29 @@
 prove default
 cover default
 control default
+prove2
+cover2
 
 [options]
 prove: mode bmc
-prove: depth 5
+prove: depth 6
 cover: mode cover
 cover: depth 16
 control: mode bmc
 control: depth 14
 control: expect fail
+prove2: mode bmc
+prove2: depth 5
+cover2: mode cover
+cover2: depth 12
 timeout 600
 
 [engines]
 prove: abc bmc3
 cover: smtbmc yices
 control: smtbmc bitwuzla
+prove2: abc bmc3
+cover2: smtbmc yices
 
 [script]
 !sed -f sj_pkg_short.sed sj_pkg.sv > sj_pkg_fv.sv
@@ -25,6 +33,9 @@ control: smtbmc bitwuzla
 # repacker and must fail
 control: !sed -e 's/out_in.piece\[i\].data = stream\[BlockW\*i+:BlockW\];/out_in.piece[i].data = {stream[BlockW*i+16+:BlockW-16], stream[BlockW*i+:8], stream[BlockW*i+8+:8]};/' sj_repack.sv > sj_repack_swap.sv
 control: !test "$(grep -c 'stream\[BlockW\*i+:8\], stream\[BlockW\*i+8+:8\]' sj_repack_swap.sv)" = 1
+# The two-lane tasks are not default tasks, for their run time
+prove2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+cover2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
 control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv

@@ -560,7 +560,7 @@ module sj_repack_fv
       for (int j = 0; j < 16; j++) begin
         data_byte = ing_seq_piece[l].data[8*j+:8];
         here = match && emit_pos_q[3:0] == 4'(j);
-        if (data_byte != '0 && !here) begin
+        if (ing_seq_lane_valid[l] && data_byte != '0 && !here) begin
           stray = 1'b1;
         end
       end

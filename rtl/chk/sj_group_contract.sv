@@ -157,6 +157,7 @@ module sj_group_contract
 
   // Properties
   `SJ_CONTRACT(group_held_while_stalled, !stalled_q || held)
+  `SJ_CONTRACT(group_ctx_in_range, !ing_seq_valid || group_tracked || ing_seq_group.idle)
   `SJ_CONTRACT(group_lanes_from_zero, !ing_seq_valid || lanes_ok)
   `SJ_CONTRACT(group_piece_sizes, !ing_seq_valid || pieces_ok)
   `SJ_CONTRACT(group_hold_meets_tail, !ing_seq_valid || pairs_ok)
