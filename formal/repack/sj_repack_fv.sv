@@ -203,9 +203,7 @@ module sj_repack_fv
   end
 
   // Segments as the plan segment port promises them, in the rules that the
-  // repacker relies on. These stand in for the planner's segment contract,
-  // which models every context's plan record and made even a six-step check
-  // too slow here.
+  // repacker relies on. These stand in for the planner's segment contract.
   logic              seg_wait_q;
   seg_t              seg_wait_value_q;
   logic              mid_q;
