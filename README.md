@@ -169,11 +169,6 @@ a hang. What stands in the way:
   and the small `sj_ctx` in detailed routing, a third large `sj_egress` run
   and the large `sj_ctx` were stopped to make room, and an earlier large
   `sj_ctx` route was ended at 13.2 GB.
-- The key manager's load command reaches the load enables of about 1,500
-  unwrap flops through the start condition in about 1,026 ps from the port,
-  more than the half-cycle input budget. The unit's layout meets it only
-  because its own clock tree delays those flops. Registering the start
-  would cost one cycle per key load.
 - The head select flop of each tweak generator queue has no reset, because
   the reset flop is too slow for its path to the ports. It loads in every
   cycle, also during reset, and the push that fills an empty queue sets it,
