@@ -50,12 +50,14 @@ module sj_seg_contract
   localparam int PtrW = (ChunkDepth > 1) ? $clog2(ChunkDepth) : 1;
   localparam int PosW = UnitBytesW + 1;
 
-  // Place of a context in its I/O. pos is the byte of the current unit the
-  // next segment starts at, counting the open bytes.
+  // Place of a context in its I/O: the bytes left in the I/O and in the
+  // current unit, and the open bytes of an incomplete block or tail that the
+  // next chunk starts with.
   typedef struct packed {
     logic [IoBytesW-1:0]   left;
     logic [UnitBytesW-1:0] unit_bytes;
-    logic [UnitBytesW-1:0] pos;
+    logic [UnitBytesW-1:0] unit_left;
+    logic [OpenBytesW-1:0] open_bytes;
     logic [UnitW-1:0]      unit;
     logic                  steal;
     logic                  failed;
@@ -131,7 +133,7 @@ module sj_seg_contract
   logic cut;
   logic failed_mode;
   logic [PosW-1:0] unit_rest;
-  logic [PosW-1:0] held_at;
+  logic [PosW-1:0] tail_bytes;
   logic in_unit;
   logic seg_end;
   logic [PosW-1:0] spill;
@@ -161,13 +163,13 @@ module sj_seg_contract
   assign failed      = place.fail_unknown ? seg.fail : place.failed;
   assign failed_mode = live && !over && failed && !place.steal;
   assign cut         = live && !over && !failed_mode;
-  assign unit_rest   = PosW'(place.unit_bytes) - PosW'(place.pos);
-  assign held_at     = PosW'({place.unit_bytes[UnitBytesW-1:4], 4'b0000});
+  assign unit_rest   = PosW'(place.unit_left);
+  assign tail_bytes  = PosW'(place.unit_bytes[3:0]);
   assign in_unit     = PosW'(rem) <= unit_rest;
   assign seg_end     = PosW'(rem) >= unit_rest;
   assign spill       = PosW'(rem) - unit_rest;
   assign fold        = !place.steal && !in_unit && spill < PosW'(16);
-  assign past_held   = PosW'(place.pos) >= held_at;
+  assign past_held   = unit_rest <= tail_bytes;
   assign split       = first && over && place.steal && past_held;
 
   always_comb begin
@@ -179,7 +181,7 @@ module sj_seg_contract
     exp_tail   = 1'b0;
     exp_fail   = 1'b1;
     if (live) begin
-      exp_open = place.pos[OpenBytesW-1:0];
+      exp_open = place.open_bytes;
     end
     if (split) begin
       exp_last  = 1'b0;
@@ -192,8 +194,7 @@ module sj_seg_contract
       exp_bytes = exp_last ? rem : ChunkBytesW'(unit_rest);
       exp_flush = (place.steal && seg_end) ||
                   (exp_last && IoBytesW'(rem) == place.left);
-      exp_hold  = place.steal && !past_held &&
-                  PosW'(place.pos) + PosW'(exp_bytes) >= held_at;
+      exp_hold  = place.steal && !past_held && (seg_end || unit_rest <= PosW'(rem) + tail_bytes);
       exp_tail  = place.steal && seg_end;
       exp_fail  = failed;
     end
@@ -350,7 +351,8 @@ module sj_seg_contract
         next.fail_unknown = 1'b0;
         if (split) begin
           next.unit     = place.unit + 1'b1;
-          next.pos      = '0;
+          next.unit_left  = place.unit_bytes;
+          next.open_bytes = '0;
           next.begun    = 1'b0;
           next.io_first = 1'b0;
         end else if (over) begin
@@ -358,16 +360,18 @@ module sj_seg_contract
           next.failed = 1'b1;
         end else if (failed_mode) begin
           next.left = place.left - IoBytesW'(rem);
-          next.pos  = UnitBytesW'(place.pos[3:0] + rem[3:0]);
+          next.open_bytes = place.open_bytes + rem[3:0];
         end else begin
           next.left = place.left - IoBytesW'(exp_bytes);
           if (seg_end) begin
             next.unit     = place.unit + 1'b1;
-            next.pos      = fold ? UnitBytesW'(spill) : '0;
+            next.unit_left  = place.unit_bytes - (fold ? UnitBytesW'(spill) : '0);
+            next.open_bytes = fold ? spill[3:0] : '0;
             next.begun    = 1'b0;
             next.io_first = 1'b0;
           end else begin
-            next.pos      = place.pos + UnitBytesW'(exp_bytes);
+            next.unit_left  = place.unit_left - UnitBytesW'(exp_bytes);
+            next.open_bytes = place.open_bytes + exp_bytes[3:0];
             next.begun    = place.begun || exp_begin;
             next.io_first = place.io_first && !exp_begin;
           end
@@ -381,7 +385,8 @@ module sj_seg_contract
       end else if (start_fire && start_ctx == CtxW'(c)) begin
         place_q[c].left         <= start_rec.io_left;
         place_q[c].unit_bytes   <= start_rec.unit_bytes;
-        place_q[c].pos          <= start_rec.unit_bytes - start_rec.unit_left;
+        place_q[c].unit_left    <= start_rec.unit_left;
+        place_q[c].open_bytes   <= start_rec.open_bytes;
         place_q[c].unit         <= start_rec.unit;
         place_q[c].steal        <= start_rec.steal;
         place_q[c].failed       <= start_rec.failed;
