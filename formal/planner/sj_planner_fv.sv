@@ -7,6 +7,7 @@ module sj_planner_fv
 #(
     parameter  int UnitBytes  = 0,
     parameter  bit Eager      = 1'b0,
+    parameter  int Used       = 4,
     localparam int NumCtx     = 4,
     localparam int IndexW     = $clog2(NumCtx),
     localparam int ChunkDepth = 8,
@@ -55,6 +56,12 @@ module sj_planner_fv
 
   always_comb begin
     assume (rst_n == !start_q);
+    if (accept) begin
+      assume (32'(accept_ctx) < Used);
+    end
+    if (hdr_valid) begin
+      assume (32'(hdr.ctx) < Used || hdr.ctx == CtxW'(NumCtx + 1));
+    end
     if (Eager) begin
       assume (seg_ready && eg_ready && twk_ready && !accept_pending);
       assume (!hdr_valid || (!hdr.bad && hdr.ctx < CtxW'(NumCtx)));

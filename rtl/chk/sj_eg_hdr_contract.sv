@@ -8,10 +8,10 @@
 module sj_eg_hdr_contract
   import sj_pkg::*;
 #(
-    parameter bit Assume     = 1'b0,
-    parameter int ChunkDepth = 8,
-    localparam int ChunkCntW = $clog2(ChunkDepth) + 1,
-    localparam int EgBytesW  = ChunkBytesW + 1
+    parameter  bit Assume     = 1'b0,
+    parameter  int ChunkDepth = 8,
+    localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
+    localparam int EgBytesW   = ChunkBytesW + 1
 ) (
     input logic clk,
     input logic rst_n,

@@ -11,10 +11,10 @@ module sj_planner_contract_bind
     input logic       [1:0] ctx_ing_hdr_ready,
     input chunk_hdr_t [1:0] ing_ctx_hdr,
 
-    input logic      [1:0] intake_plan_wr_valid,
-    input logic      [1:0] plan_intake_wr_ready,
-    input logic [CtxW-1:0] intake_plan_wr_ctx,
-    input plan_rec_t       intake_plan_wr_rec,
+    input logic      [     1:0] intake_plan_wr_valid,
+    input logic      [     1:0] plan_intake_wr_ready,
+    input logic      [CtxW-1:0] intake_plan_wr_ctx,
+    input plan_rec_t            intake_plan_wr_rec,
 
     input logic [1:0] ctx_ing_seg_valid,
     input logic [1:0] ing_ctx_seg_ready,

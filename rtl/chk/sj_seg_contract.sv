@@ -9,11 +9,11 @@
 module sj_seg_contract
   import sj_pkg::*;
 #(
-    parameter bit Assume     = 1'b0,
-    parameter int NumCtx     = 64,
-    parameter int ChunkDepth = 8,
-    localparam int ChunkCntW = $clog2(ChunkDepth) + 1,
-    localparam int EgBytesW  = ChunkBytesW + 1
+    parameter  bit Assume     = 1'b0,
+    parameter  int NumCtx     = 64,
+    parameter  int ChunkDepth = 8,
+    localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
+    localparam int EgBytesW   = ChunkBytesW + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +24,10 @@ module sj_seg_contract
     input chunk_hdr_t hdr,
 
     // Plan record of an accepted descriptor of this direction
-    input logic            start_valid,
-    input logic            start_ready,
-    input logic [CtxW-1:0] start_ctx,
-    input plan_rec_t       start_rec,
+    input logic                 start_valid,
+    input logic                 start_ready,
+    input logic      [CtxW-1:0] start_ctx,
+    input plan_rec_t            start_rec,
 
     // Segments
     input logic seg_valid,
@@ -99,6 +99,7 @@ module sj_seg_contract
   logic mid_q;
   logic live_q;
   logic over_q;
+  logic wrap_q;
   logic io_end_q;
   logic [ChunkBytesW-1:0] rem_q;
   logic [EgBytesW-1:0] eg_sum_q;
@@ -119,19 +120,22 @@ module sj_seg_contract
   logic over;
   logic [ChunkBytesW-1:0] rem;
 
-  assign first    = !mid_q;
+  assign first = !mid_q;
   assign in_range = 32'(head.ctx) < NumCtx;
-  assign index    = head.ctx[IndexW-1:0];
-  assign place    = place_q[index];
-  assign raced    = in_range && head.gen != place.gen;
+  assign index = head.ctx[IndexW-1:0];
+  assign place = place_q[index];
+  assign raced = in_range && head.gen != place.gen;
   assign live     = first ? (in_range && !head.bad && place.left != '0 && (!raced || !seg.idle)) :
                             live_q;
-  assign over     = first ? (live && IoBytesW'(head.bytes) > place.left) : over_q;
-  assign rem      = first ? head.bytes : rem_q;
+  assign over = first ? (live && IoBytesW'(head.bytes) > place.left) : over_q;
+  assign rem = first ? head.bytes : rem_q;
 
   // Expected segment
   logic cut;
   logic failed_mode;
+  logic at_max;
+  logic wrap_mode;
+  logic wrap_now;
   logic [PosW-1:0] unit_rest;
   logic [PosW-1:0] tail_bytes;
   logic in_unit;
@@ -161,8 +165,13 @@ module sj_seg_contract
   logic failed;
 
   assign failed      = place.fail_unknown ? seg.fail : place.failed;
-  assign failed_mode = live && !over && failed && !place.steal;
-  assign cut         = live && !over && !failed_mode;
+  // A unit past 2^64 - 1 fails the rest of the I/O. Without a tail the
+  // chunk's remaining bytes then leave as one failed segment.
+  assign at_max      = &place.unit;
+  assign failed_mode = live && first && !over && failed && !place.steal;
+  assign wrap_mode   = live && !first && !over && wrap_q && !place.steal;
+  assign cut         = live && !over && !failed_mode && !wrap_mode;
+  assign wrap_now    = at_max && seg_end && !(in_unit && IoBytesW'(rem) == place.left);
   assign unit_rest   = PosW'(place.unit_left);
   assign tail_bytes  = PosW'(place.unit_bytes[3:0]);
   assign in_unit     = PosW'(rem) <= unit_rest;
@@ -173,13 +182,13 @@ module sj_seg_contract
   assign split       = first && over && place.steal && past_held;
 
   always_comb begin
-    exp_last   = 1'b1;
-    exp_bytes  = rem;
-    exp_open   = '0;
-    exp_flush  = 1'b1;
-    exp_hold   = 1'b0;
-    exp_tail   = 1'b0;
-    exp_fail   = 1'b1;
+    exp_last  = 1'b1;
+    exp_bytes = rem;
+    exp_open  = '0;
+    exp_flush = 1'b1;
+    exp_hold  = 1'b0;
+    exp_tail  = 1'b0;
+    exp_fail  = 1'b1;
     if (live) begin
       exp_open = place.open_bytes;
     end
@@ -187,13 +196,12 @@ module sj_seg_contract
       exp_last  = 1'b0;
       exp_bytes = ChunkBytesW'(unit_rest);
       exp_tail  = 1'b1;
-    end else if (failed_mode) begin
+    end else if (failed_mode || wrap_mode) begin
       exp_flush = IoBytesW'(rem) == place.left;
     end else if (cut) begin
       exp_last  = in_unit || fold;
       exp_bytes = exp_last ? rem : ChunkBytesW'(unit_rest);
-      exp_flush = (place.steal && seg_end) ||
-                  (exp_last && IoBytesW'(rem) == place.left);
+      exp_flush = (place.steal && seg_end) || (exp_last && IoBytesW'(rem) == place.left);
       exp_hold  = place.steal && !past_held && (seg_end || unit_rest <= PosW'(rem) + tail_bytes);
       exp_tail  = place.steal && seg_end;
       exp_fail  = failed;
@@ -202,24 +210,24 @@ module sj_seg_contract
 
   // Pieces of the segment, and the bytes they bring to egress: a held block
   // leaves later with its tail, as the recombined block
-  assign open_sum      = EgBytesW'(exp_open) + EgBytesW'(exp_bytes);
-  assign full_pieces   = open_sum >> 4;
-  assign short_piece   = exp_flush && open_sum[3:0] != '0;
-  assign pieces        = full_pieces != '0 || short_piece;
+  assign open_sum = EgBytesW'(exp_open) + EgBytesW'(exp_bytes);
+  assign full_pieces = open_sum >> 4;
+  assign short_piece = exp_flush && open_sum[3:0] != '0;
+  assign pieces = full_pieces != '0 || short_piece;
   assign egress_pieces = full_pieces + EgBytesW'(short_piece) > EgBytesW'(exp_hold);
   assign seg_eg        = (exp_flush ? open_sum : {full_pieces[EgBytesW-5:0], 4'b0000}) -
                          (exp_hold ? EgBytesW'(16) : '0) + (exp_tail ? EgBytesW'(16) : '0);
 
-  assign exp_begin  = cut && !place.begun && pieces;
+  assign exp_begin = cut && !place.begun && pieces;
   assign exp_tq_pop = exp_begin && !place.io_first && !failed;
 
   // Chunk outputs
-  assign chunk_begin    = seg_fire && first;
-  assign chunk_done     = seg_fire && exp_last;
-  assign chunk_ctx      = head.ctx;
+  assign chunk_begin = seg_fire && first;
+  assign chunk_done = seg_fire && exp_last;
+  assign chunk_ctx = head.ctx;
   assign chunk_eg_bytes = eg_sum_q + seg_eg;
-  assign chunk_io_end   = first ? over || (live && IoBytesW'(rem) == place.left) : io_end_q;
-  assign chunks_open    = count_q;
+  assign chunk_io_end = first ? over || (live && IoBytesW'(rem) == place.left) : io_end_q;
+  assign chunks_open = count_q;
 
   // Chunk order, context and byte counts
   `SJ_CONTRACT(seg_has_chunk, !seg_valid || count_q != '0)
@@ -231,9 +239,10 @@ module sj_seg_contract
   `SJ_CONTRACT(seg_not_empty, !seg_valid || seg.seg_bytes != '0)
   `SJ_CONTRACT(seg_idle, !seg_valid || seg.idle == !live)
 
-  // Place in the unit
+  // Place in the unit. The rest of an overrun after a held block's tail lies
+  // past the I/O end and belongs to no unit.
   `SJ_CONTRACT(seg_open, !seg_valid || seg.open_bytes == exp_open)
-  `SJ_CONTRACT(seg_unit, !seg_valid || !live || seg.unit == place.unit)
+  `SJ_CONTRACT(seg_unit, !seg_valid || !live || (over && !first) || seg.unit == place.unit)
   `SJ_CONTRACT(seg_flush, !seg_valid || seg.flush == exp_flush)
   `SJ_CONTRACT(seg_hold, !seg_valid || seg.hold == exp_hold)
   `SJ_CONTRACT(seg_tail, !seg_valid || seg.tail == exp_tail)
@@ -246,15 +255,14 @@ module sj_seg_contract
   // that reaches egress
   `SJ_CONTRACT(last_piece_has_piece,
                !seg_valid || !seg.last_piece || pieces || (exp_last && !pieces_seen_q))
-  `SJ_CONTRACT(last_piece_is_last,
-               !seg_valid || !last_piece_seen_q || (!seg.last_piece && !pieces))
+  `SJ_CONTRACT(last_piece_is_last, !seg_valid || !last_piece_seen_q || (!seg.last_piece && !pieces))
   `SJ_CONTRACT(last_piece_once, !seg_valid || !exp_last || last_piece_seen_q || seg.last_piece)
   `SJ_CONTRACT(out_last_has_egress, !seg_valid || !seg.out_last || egress_pieces)
   `SJ_CONTRACT(out_last_is_last,
                !seg_valid || !out_last_seen_q || (!seg.out_last && !egress_pieces))
-  `SJ_CONTRACT(out_last_once,
-               !seg_valid || !exp_last ||
-               ((out_last_seen_q || seg.out_last) == (egress_seen_q || egress_pieces)))
+  `SJ_CONTRACT(
+      out_last_once,
+      !seg_valid || !exp_last || ((out_last_seen_q || seg.out_last) == (egress_seen_q || egress_pieces)))
 
   // A segment that waits keeps its value
   logic wait_q;
@@ -305,6 +313,7 @@ module sj_seg_contract
       mid_q             <= 1'b0;
       live_q            <= 1'b0;
       over_q            <= 1'b0;
+      wrap_q            <= 1'b0;
       io_end_q          <= 1'b0;
       rem_q             <= '0;
       eg_sum_q          <= '0;
@@ -316,6 +325,7 @@ module sj_seg_contract
       mid_q             <= !exp_last;
       live_q            <= live;
       over_q            <= over;
+      wrap_q            <= at_max;
       io_end_q          <= chunk_io_end;
       rem_q             <= rem - exp_bytes;
       eg_sum_q          <= exp_last ? '0 : chunk_eg_bytes;
@@ -333,7 +343,7 @@ module sj_seg_contract
   // Places. A new plan record restarts its context; a segment moves it on.
   for (genvar c = 0; c < NumCtx; c++) begin : g_place
     place_t next;
-    logic here;
+    logic   here;
 
     assign here = seg_fire && in_range && index == IndexW'(c);
 
@@ -350,7 +360,6 @@ module sj_seg_contract
         next.failed       = failed;
         next.fail_unknown = 1'b0;
         if (split) begin
-          next.unit     = place.unit + 1'b1;
           next.unit_left  = place.unit_bytes;
           next.open_bytes = '0;
           next.begun    = 1'b0;
@@ -358,17 +367,19 @@ module sj_seg_contract
         end else if (over) begin
           next.left   = '0;
           next.failed = 1'b1;
-        end else if (failed_mode) begin
-          next.left = place.left - IoBytesW'(rem);
+        end else if (failed_mode || wrap_mode) begin
+          next.failed     = 1'b1;
+          next.left       = place.left - IoBytesW'(rem);
           next.open_bytes = place.open_bytes + rem[3:0];
         end else begin
           next.left = place.left - IoBytesW'(exp_bytes);
           if (seg_end) begin
-            next.unit     = place.unit + 1'b1;
+            next.unit       = at_max ? place.unit : place.unit + 1'b1;
+            next.failed     = failed || wrap_now;
             next.unit_left  = place.unit_bytes - (fold ? UnitBytesW'(spill) : '0);
             next.open_bytes = fold ? spill[3:0] : '0;
-            next.begun    = 1'b0;
-            next.io_first = 1'b0;
+            next.begun      = 1'b0;
+            next.io_first   = 1'b0;
           end else begin
             next.unit_left  = place.unit_left - UnitBytesW'(exp_bytes);
             next.open_bytes = place.open_bytes + exp_bytes[3:0];
