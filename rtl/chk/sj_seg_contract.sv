@@ -27,7 +27,10 @@ module sj_seg_contract
     input logic                 start_valid,
     input logic                 start_ready,
     input logic      [CtxW-1:0] start_ctx,
+    // Namespace, epoch and block of the record are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input plan_rec_t            start_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Segments
     input logic seg_valid,
