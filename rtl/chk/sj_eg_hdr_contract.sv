@@ -9,6 +9,7 @@ module sj_eg_hdr_contract
   import sj_pkg::*;
 #(
     parameter  bit Assume     = 1'b0,
+    parameter  bit Chunks     = 1'b1,
     parameter  int ChunkDepth = 8,
     localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
     localparam int EgBytesW   = ChunkBytesW + 1
@@ -63,10 +64,13 @@ module sj_eg_hdr_contract
   `SJ_CONTRACT(eg_hdr_nonzero, !hdr_valid || hdr.bytes != '0)
 
   // One header per chunk with egress bytes, in chunk order, before the
-  // chunk's first segment
-  `SJ_CONTRACT(eg_hdr_before_chunk, !due || ready_at_begin)
-  `SJ_CONTRACT(eg_hdr_of_chunk, !due || (count_now != '0 && match))
-  `SJ_CONTRACT(eg_hdr_no_extra, count_now <= chunks_open)
+  // chunk's first segment. A receiver without the segment contract beside
+  // it sets Chunks to 0 and keeps the port rules only.
+  if (Chunks) begin : g_chunks
+    `SJ_CONTRACT(eg_hdr_before_chunk, !due || ready_at_begin)
+    `SJ_CONTRACT(eg_hdr_of_chunk, !due || (count_now != '0 && match))
+    `SJ_CONTRACT(eg_hdr_no_extra, count_now <= chunks_open)
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
