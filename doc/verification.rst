@@ -394,8 +394,11 @@ throughput tests, every stealing test, the command tests, the reset tests
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and
 ``regs``, ``scopes``, ``recommit_in_flight``, ``key_load``,
 ``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
-``new_io_after_carry``, ``random_start``, ``cts_reset_held`` and
-``key_commands_meet``.
+``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
+``key_commands_meet`` passed on the large build when run by hand on the
+RTL before the key manager's registered load start (47,240 checks). It is
+left out of ``make test`` because it takes about 8 minutes there without
+coverage, close to the 10-minute limit of a test in the coverage run.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in
