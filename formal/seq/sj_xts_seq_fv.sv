@@ -249,8 +249,6 @@ module sj_xts_seq_fv
   // data operation of the sequencer treats all byte lanes alike, so byte 0
   // stands for any byte of a block.
   logic group_fire;
-  logic in_chunk_q;
-  logic [CtxW-1:0] chunk_ctx_q;
   logic [NumCtx-1:0] in_held_q;
   logic [IndexCountW-1:0] in_count_q;
   logic [IndexW-1:0] group_index;
@@ -274,38 +272,41 @@ module sj_xts_seq_fv
     ing_seq_piece[0].data[7:0] = group_has_track ? track_value : 8'd0;
   end
 
-  // Piece group contract, held here until the ingress checker is there
+  // Piece groups as the ingress contract promises
+  sj_group_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx),
+      .PlaceW(4)
+  ) u_group_contract (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_seq_valid     (ing_seq_valid),
+      .seq_ing_ready     (seq_ing_ready),
+      .ing_seq_group     (ing_seq_group),
+      .ing_seq_lane_valid(ing_seq_lane_valid),
+      .ing_seq_piece     (ing_seq_piece),
+      .piece_place       (),
+      .group_tracked     ()
+  );
+
+  // Beyond the contract, an idle group carries no held block or tail and
+  // never comes between a held block and its tail. The sequencer passes an
+  // idle group's piece on as a failed piece of its context, which would split
+  // the pair. The count guard keeps the tracked piece's number from wrapping.
   always_comb begin
-    if (ing_seq_valid) begin
-      assume (group_known || ing_seq_group.idle);
-      assume (ing_seq_group.chunk_first == !in_chunk_q);
-      assume (!in_chunk_q || (ing_seq_group.ctx == chunk_ctx_q));
-      assume (ing_seq_lane_valid[0] || !(ing_seq_group.tq_pop || ing_seq_group.unit_begin));
-      if (ing_seq_lane_valid[0]) begin
-        assume (piece_bytes != '0);
-        assume (piece_bytes <= FullBytes);
-        assume (!(piece_hold && piece_tail));
-        assume (!piece_hold || (piece_bytes == FullBytes));
-        assume (!piece_tail || (piece_bytes != FullBytes));
-        assume (!piece_hold || !piece_out_last);
-        assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
-        assume (piece_tail == (group_known && in_held_q[group_index]));
-        assume (!group_in_track_ctx || (in_count_q != '1));
-      end else begin
-        assume (!(piece_hold || piece_tail || piece_out_last));
-      end
+    if (ing_seq_valid && ing_seq_lane_valid[0]) begin
+      assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
+      assume (!ing_seq_group.idle || !group_known || !in_held_q[group_index]);
+      assume (!group_in_track_ctx || (in_count_q != '1));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_chunk_q  <= 1'b0;
-      chunk_ctx_q <= '0;
-      in_held_q   <= '0;
-      in_count_q  <= '0;
+      in_held_q  <= '0;
+      in_count_q <= '0;
     end else if (group_fire) begin
-      in_chunk_q  <= !ing_seq_group.chunk_last;
-      chunk_ctx_q <= ing_seq_group.ctx;
       if (ing_seq_lane_valid[0] && group_known) begin
         in_held_q[group_index] <= piece_hold;
       end
@@ -656,6 +657,7 @@ module sj_xts_seq_fv
           end
         end
         assert (in_held_q[index] == held);
+        assert (u_group_contract.hold_open_q[index] == in_held_q[index]);
       end
     end
   end
