@@ -6,7 +6,6 @@ module sj_cts_fv
     parameter  int NumCtx  = 4,
     parameter  bit Helpers = 1'b1,
     localparam int IndexW  = $clog2(NumCtx),
-    localparam int Bytes   = BlockW / 8,
     localparam int CreditW = $clog2(Lanes + 1)
 ) (
     input logic                     clk,
