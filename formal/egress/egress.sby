@@ -1,25 +1,92 @@
 [tasks]
-bmc
-cover
+base default
+frame_pointers step default
+frame_store step default
+frame_chain step default
+frame_bytes step default
+frame_header step default
+frame_ends step default
+frame_group step default
+frame_pack step default
+frame_fifo step default
+frame_headers step default
+frame_beats step default
+frame_skid_end step default
+frame_order step default
+frame_track step default
+frame_track_chunk step default
+frame_credits step default
+data_window step default
+data_ram step default
+data_slot_fail step default
+data_group step default
+data_acc step default
+data_beats step default
+data_track step default
+data_stall step default
+ports default
+cover default
+control default
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+base: mode bmc
+base: depth 3
+step: mode bmc
+step: depth 2
+ports: mode bmc
+ports: depth 1
 cover: mode cover
-cover: depth 10
+cover: depth 18
+control: mode bmc
+control: depth 12
+control: expect fail
+timeout 600
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang --top sj_egress_fv sj_pkg.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_egress_fv.sv
+!sed -f sj_pkg_short.sed sj_pkg.sv > sj_pkg_fv.sv
+!test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' -e 'IoBytesW = 14;' sj_pkg_fv.sv)" = 7
+# The control copy holds back the first piece after reset until the second
+# has passed, and must fail
+control: !sed -f sj_egress_swap.sed sj_egress.sv > sj_egress_swap.sv
+control: !test "$(grep -c -e '(swap_count)' -e '(swap_pieces)' -e 'held_q <= in_pieces' sj_egress_swap.sv)" = 3
+base: read_slang -I . -G Mode=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_pointers: read_slang -I . -G Mode=2 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_store: read_slang -I . -G Mode=2 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_chain: read_slang -I . -G Mode=2 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_bytes: read_slang -I . -G Mode=2 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_header: read_slang -I . -G Mode=2 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_ends: read_slang -I . -G Mode=2 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_group: read_slang -I . -G Mode=2 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_pack: read_slang -I . -G Mode=2 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_fifo: read_slang -I . -G Mode=2 -G Pick=8 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_headers: read_slang -I . -G Mode=2 -G Pick=9 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_beats: read_slang -I . -G Mode=2 -G Pick=10 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_skid_end: read_slang -I . -G Mode=2 -G Pick=11 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_order: read_slang -I . -G Mode=2 -G Pick=12 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_track: read_slang -I . -G Mode=2 -G Pick=13 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_track_chunk: read_slang -I . -G Mode=2 -G Pick=14 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+frame_credits: read_slang -I . -G Mode=2 -G Pick=15 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_window: read_slang -I . -G Mode=3 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_ram: read_slang -I . -G Mode=3 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_slot_fail: read_slang -I . -G Mode=3 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_group: read_slang -I . -G Mode=3 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_acc: read_slang -I . -G Mode=3 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_beats: read_slang -I . -G Mode=3 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_track: read_slang -I . -G Mode=3 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+data_stall: read_slang -I . -G Mode=3 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+ports: read_slang -I . -G Mode=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+cover: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_egress_fv.sv
+control: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress_swap.sv sj_credit_contract.sv sj_egress_fv.sv
 prep -top sj_egress_fv
 memory_map
 opt -fast
 
 [files]
 rtl/sj_pkg.sv
+formal/common/sj_pkg_short.sed
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv
 rtl/common/sj_skid.sv
@@ -27,4 +94,7 @@ rtl/egress/sj_egress_merge.sv
 rtl/egress/sj_egress_buf.sv
 rtl/egress/sj_egress_pack.sv
 rtl/egress/sj_egress.sv
+rtl/chk/sj_contract.svh
+rtl/chk/sj_credit_contract.sv
+formal/egress/sj_egress_swap.sed
 formal/egress/sj_egress_fv.sv
