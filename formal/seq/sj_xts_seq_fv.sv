@@ -39,11 +39,13 @@ module sj_xts_seq_fv
     input logic       [BlockW-1:0]             twk_seq_lane_block,
 
     // Stealing unit and egress
-    input logic               cts_seq_recomb_valid,
-    input logic [ BlockW-1:0] cts_seq_recomb_block,
-    input logic               cts_seq_recomb_fail,
-    input logic               cts_seq_credit,
-    input logic [CreditW-1:0] eg_seq_credit,
+    input logic                     cts_seq_recomb_valid,
+    input logic       [ BlockW-1:0] cts_seq_recomb_block,
+    input logic                     cts_seq_recomb_fail,
+    input logic                     cts_seq_credit,
+    input logic       [CreditW-1:0] eg_seq_credit,
+    input logic                     cts_eg_valid,
+    input out_piece_t               cts_eg_piece,
 
     // Tracked byte
     input logic [       CtxW-1:0] track_ctx,
@@ -359,8 +361,6 @@ module sj_xts_seq_fv
   logic held_fail_q;
   logic [BlockW-1:0] join_block;
   logic [CountW-1:0] hold_credit_q;
-  logic [CountW-1:0] eg_credit_q;
-  logic [CountW-1:0] eg_sent;
   logic [CountW-1:0] hold_sent;
 
   always_comb begin
@@ -398,22 +398,45 @@ module sj_xts_seq_fv
     end
   end
 
-  // Egress credits come back only for pieces out other than held blocks (a
-  // tail's stands for its C_m)
-  assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
-  assign eg_sent   = CountW'(seq_cts_valid[0] && !seq_cts_piece[0].hold);
+  // Egress credits, as the egress contract promises. A tail's credit stands
+  // for its C_m, whose timing comes from the stealing unit's C_m contract.
+  logic [$clog2(EgressDepth + 2 * Lanes + 1)-1:0] credit_owed;
 
-  always_comb begin
-    assume (CountW'(eg_seq_credit) <= eg_credit_q);
-  end
+  sj_cm_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_cm_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_cts_valid(seq_cts_valid),
+      .seq_cts_piece(seq_cts_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .cts_eg_piece (cts_eg_piece),
+      .cm_waiting   ()
+  );
+
+  sj_credit_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes)
+  ) u_credit_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_eg_valid (seq_cts_valid),
+      .seq_eg_piece (seq_cts_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .eg_seq_credit(eg_seq_credit),
+      .credit_owed  (credit_owed)
+  );
+
+  // Held block credits, for the helpers
+  assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_credit_q <= '0;
-      eg_credit_q   <= '0;
     end else begin
       hold_credit_q <= hold_credit_q + hold_sent - CountW'(cts_seq_credit);
-      eg_credit_q   <= eg_credit_q + eg_sent - CountW'(eg_seq_credit);
     end
   end
 
@@ -633,7 +656,10 @@ module sj_xts_seq_fv
     if (rst_n) begin
       credits_held : assert (int'(dut.credit_q) + inflight + int'(outstanding) == EgressDepth);
       credits_owed :
-      assert (int'(outstanding) == int'(hold_credit_q) + int'(eg_credit_q) + int'(out_valid));
+      assert (int'(outstanding) == int'(hold_credit_q) + int'(credit_owed)
+          + int'(u_piece_contract.due_q) + int'(u_cm_contract.due_q) + int'(out_valid));
+      cm_waits_with_tail : assert (u_cm_contract.waiting_q == u_piece_contract.due_q);
+      cm_after_recomb_out : assert (u_cm_contract.due_q == u_piece_contract.recomb_q);
       pieces_counted : assert (int'(in_count_q) == int'(out_count_q) + track_inflight);
       for (int index = 0; index < LaneLatency + 3; index++) begin
         if (spot[index].valid) begin
