@@ -39,11 +39,13 @@ module sj_xts_seq_fv
     input logic       [BlockW-1:0]             twk_seq_lane_block,
 
     // Stealing unit and egress
-    input logic               cts_seq_recomb_valid,
-    input logic [ BlockW-1:0] cts_seq_recomb_block,
-    input logic               cts_seq_recomb_fail,
-    input logic               cts_seq_credit,
-    input logic [CreditW-1:0] eg_seq_credit,
+    input logic                     cts_seq_recomb_valid,
+    input logic       [ BlockW-1:0] cts_seq_recomb_block,
+    input logic                     cts_seq_recomb_fail,
+    input logic                     cts_seq_credit,
+    input logic       [CreditW-1:0] eg_seq_credit,
+    input logic                     cts_eg_valid,
+    input out_piece_t               cts_eg_piece,
 
     // Tracked byte
     input logic [       CtxW-1:0] track_ctx,
@@ -174,6 +176,7 @@ module sj_xts_seq_fv
   logic [Lanes-1:0][IndexCountW-1:0] piece_index;
   logic [Lanes-1:0] piece_held;
   logic [$clog2(EgressDepth + 1)+1:0] outstanding;
+  logic recomb_taken;
 
   sj_lane_contract #(
       .Lanes(Lanes)
@@ -210,6 +213,19 @@ module sj_xts_seq_fv
       .outstanding   (outstanding)
   );
 
+  sj_recomb_issue_contract #(
+      .Lanes(Lanes)
+  ) u_recomb_issue_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .recomb_taken        (recomb_taken)
+  );
+
   // Tracked piece, picked by its context and its index in the context's
   // stream, and fixed from the start
   logic [CtxW+IndexCountW+7:0] track_prev_q;
@@ -235,8 +251,6 @@ module sj_xts_seq_fv
   // data operation of the sequencer treats all byte lanes alike, so byte 0
   // stands for any byte of a block.
   logic group_fire;
-  logic in_chunk_q;
-  logic [CtxW-1:0] chunk_ctx_q;
   logic [NumCtx-1:0] in_held_q;
   logic [IndexCountW-1:0] in_count_q;
   logic [IndexW-1:0] group_index;
@@ -260,38 +274,41 @@ module sj_xts_seq_fv
     ing_seq_piece[0].data[7:0] = group_has_track ? track_value : 8'd0;
   end
 
-  // Piece group contract, held here until the ingress checker is there
+  // Piece groups as the ingress contract promises
+  sj_group_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx),
+      .PlaceW(4)
+  ) u_group_contract (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_seq_valid     (ing_seq_valid),
+      .seq_ing_ready     (seq_ing_ready),
+      .ing_seq_group     (ing_seq_group),
+      .ing_seq_lane_valid(ing_seq_lane_valid),
+      .ing_seq_piece     (ing_seq_piece),
+      .piece_place       (),
+      .group_tracked     ()
+  );
+
+  // Beyond the contract, an idle group carries no held block or tail and
+  // never comes between a held block and its tail. The sequencer passes an
+  // idle group's piece on as a failed piece of its context, which would split
+  // the pair. The count guard keeps the tracked piece's number from wrapping.
   always_comb begin
-    if (ing_seq_valid) begin
-      assume (group_known || ing_seq_group.idle);
-      assume (ing_seq_group.chunk_first == !in_chunk_q);
-      assume (!in_chunk_q || (ing_seq_group.ctx == chunk_ctx_q));
-      assume (ing_seq_lane_valid[0] || !(ing_seq_group.tq_pop || ing_seq_group.unit_begin));
-      if (ing_seq_lane_valid[0]) begin
-        assume (piece_bytes != '0);
-        assume (piece_bytes <= FullBytes);
-        assume (!(piece_hold && piece_tail));
-        assume (!piece_hold || (piece_bytes == FullBytes));
-        assume (!piece_tail || (piece_bytes != FullBytes));
-        assume (!piece_hold || !piece_out_last);
-        assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
-        assume (piece_tail == (group_known && in_held_q[group_index]));
-        assume (!group_in_track_ctx || (in_count_q != '1));
-      end else begin
-        assume (!(piece_hold || piece_tail || piece_out_last));
-      end
+    if (ing_seq_valid && ing_seq_lane_valid[0]) begin
+      assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
+      assume (!ing_seq_group.idle || !group_known || !in_held_q[group_index]);
+      assume (!group_in_track_ctx || (in_count_q != '1));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_chunk_q  <= 1'b0;
-      chunk_ctx_q <= '0;
-      in_held_q   <= '0;
-      in_count_q  <= '0;
+      in_held_q  <= '0;
+      in_count_q <= '0;
     end else if (group_fire) begin
-      in_chunk_q  <= !ing_seq_group.chunk_last;
-      chunk_ctx_q <= ing_seq_group.ctx;
       if (ing_seq_lane_valid[0] && group_known) begin
         in_held_q[group_index] <= piece_hold;
       end
@@ -312,8 +329,27 @@ module sj_xts_seq_fv
     assume (int'(twk_seq_init_ctx) < NumCtx);
   end
 
-  // Stealing unit. One offer per tail, held until taken, which joins the
-  // tail's bytes with the rest of the tracked context's held block.
+  // Stealing unit, as its contract promises. The harness keeps its own view
+  // of the offer and the tracked context's held block for the helpers.
+  logic recomb_waiting;
+
+  sj_recomb_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_recomb_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_cts_valid       (seq_cts_valid),
+      .seq_cts_piece       (seq_cts_piece),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .cts_seq_credit      (cts_seq_credit),
+      .recomb_waiting      (recomb_waiting)
+  );
+
   logic offer_due_q;
   logic offer_prev_q;
   logic [BlockW:0] offer_prev_block_q;
@@ -325,27 +361,12 @@ module sj_xts_seq_fv
   logic held_fail_q;
   logic [BlockW-1:0] join_block;
   logic [CountW-1:0] hold_credit_q;
-  logic [CountW-1:0] eg_credit_q;
-  logic [CountW-1:0] eg_sent;
   logic [CountW-1:0] hold_sent;
 
   always_comb begin
     for (int index = 0; index < BlockW / 8; index++) begin
       join_block[8*index+:8] = (PieceBytesW'(index) < tail_bytes_q) ? tail_data_q[8*index+:8]
           : held_data_q[8*index+:8];
-    end
-  end
-
-  always_comb begin
-    if (cts_seq_recomb_valid) begin
-      assume (offer_due_q);
-      assume (cts_seq_recomb_fail || !tail_fail_q);
-      assume (cts_seq_recomb_fail || (tail_ctx_q != track_ctx)
-          || (!held_fail_q && (cts_seq_recomb_block == join_block)));
-    end
-    if (offer_prev_q) begin
-      assume (cts_seq_recomb_valid);
-      assume ({cts_seq_recomb_fail, cts_seq_recomb_block} == offer_prev_block_q);
     end
   end
 
@@ -377,23 +398,45 @@ module sj_xts_seq_fv
     end
   end
 
-  // Credits come back only for pieces out: the held block's from the stealing
-  // unit, every other piece's (a tail's for its C_m) from egress
-  assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
-  assign eg_sent   = CountW'(seq_cts_valid[0] && !seq_cts_piece[0].hold);
+  // Egress credits, as the egress contract promises. A tail's credit stands
+  // for its C_m, whose timing comes from the stealing unit's C_m contract.
+  logic [$clog2(EgressDepth + 2 * Lanes + 1)-1:0] credit_owed;
 
-  always_comb begin
-    assume (!cts_seq_credit || (hold_credit_q != '0));
-    assume (CountW'(eg_seq_credit) <= eg_credit_q);
-  end
+  sj_cm_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_cm_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_cts_valid(seq_cts_valid),
+      .seq_cts_piece(seq_cts_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .cts_eg_piece (cts_eg_piece),
+      .cm_waiting   ()
+  );
+
+  sj_credit_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes)
+  ) u_credit_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_eg_valid (seq_cts_valid),
+      .seq_eg_piece (seq_cts_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .eg_seq_credit(eg_seq_credit),
+      .credit_owed  (credit_owed)
+  );
+
+  // Held block credits, for the helpers
+  assign hold_sent = CountW'(seq_cts_valid[0] && seq_cts_piece[0].hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_credit_q <= '0;
-      eg_credit_q   <= '0;
     end else begin
       hold_credit_q <= hold_credit_q + hold_sent - CountW'(cts_seq_credit);
-      eg_credit_q   <= eg_credit_q + eg_sent - CountW'(eg_seq_credit);
     end
   end
 
@@ -471,7 +514,6 @@ module sj_xts_seq_fv
 
   always_comb begin
     if (rst_n && out_valid && out.recomb) begin
-      recomb_fail_kept : assert (out.fail || !recomb_fail_q);
       recomb_value_out : assert (out.fail || (out.data == (recomb_block_q ^ RecombMask)));
     end
   end
@@ -614,7 +656,10 @@ module sj_xts_seq_fv
     if (rst_n) begin
       credits_held : assert (int'(dut.credit_q) + inflight + int'(outstanding) == EgressDepth);
       credits_owed :
-      assert (int'(outstanding) == int'(hold_credit_q) + int'(eg_credit_q) + int'(out_valid));
+      assert (int'(outstanding) == int'(hold_credit_q) + int'(credit_owed)
+          + int'(u_piece_contract.due_q) + int'(u_cm_contract.due_q) + int'(out_valid));
+      cm_waits_with_tail : assert (u_cm_contract.waiting_q == u_piece_contract.due_q);
+      cm_after_recomb_out : assert (u_cm_contract.due_q == u_piece_contract.recomb_q);
       pieces_counted : assert (int'(in_count_q) == int'(out_count_q) + track_inflight);
       for (int index = 0; index < LaneLatency + 3; index++) begin
         if (spot[index].valid) begin
@@ -638,6 +683,7 @@ module sj_xts_seq_fv
           end
         end
         assert (in_held_q[index] == held);
+        assert (u_group_contract.hold_open_q[index] == in_held_q[index]);
       end
     end
   end
@@ -748,6 +794,33 @@ module sj_xts_seq_fv
         end
       end
       offer_due_waits : assert (!offer_due_q || (dut.wait_q && u_piece_contract.due_q));
+
+      // Stealing unit contract against the harness
+      offer_due_contract : assert (offer_due_q == recomb_waiting);
+      offer_prev_contract :
+      assert ((offer_prev_q == u_recomb_contract.stalled_q) && (!offer_prev_q
+          || (offer_prev_block_q == {u_recomb_contract.stalled_fail_q,
+                                     u_recomb_contract.stalled_block_q})));
+      hold_credit_contract : assert (hold_credit_q == CountW'(u_recomb_contract.hold_prev_q));
+      held_contract : assert (u_recomb_contract.held_valid_q == u_piece_contract.held_q);
+      if (u_piece_contract.held_q[IndexW'(track_ctx)]) begin
+        held_track_contract :
+        assert ((u_recomb_contract.held_data_q[IndexW'(track_ctx)] == held_data_q)
+            && (u_recomb_contract.held_fail_q[IndexW'(track_ctx)] == held_fail_q));
+      end
+      if (offer_due_q) begin
+        offer_fail_contract : assert (!tail_fail_q || u_recomb_contract.expect_fail_q);
+        if (tail_ctx_q == track_ctx) begin
+          offer_join_contract :
+          assert (u_recomb_contract.expect_fail_q
+              || (!held_fail_q && (u_recomb_contract.expect_block_q == join_block)));
+        end
+      end
+      taken_contract :
+      assert (recomb_taken == ((dut.u_steal.recomb_held_q && dut.u_steal.recomb_acked_q)
+          || recomb_in_lane));
+      taken_fail_contract :
+      assert (!recomb_taken || (u_recomb_issue_contract.taken_fail_q == recomb_fail_q));
       if (dut.u_steal.recomb_held_q) begin
         held_waits : assert (dut.wait_q && u_piece_contract.due_q);
         held_fail_zero :
