@@ -310,6 +310,18 @@ Test plan
        descriptor, a slot zeroized between a held block and its tail (13), a
        namespace disabled there, overrun with a held block, a framing fault
        in a tail's beat, a clean I/O on the context afterwards
+   * - framing fault between a held block and its tail
+     - ``bad_chunk_in_steal``
+     - small build only, both directions, 520- and 40-byte units, two-unit
+       I/Os whose first chunk ends right after the held block, then a
+       one-beat chunk with a byte count of 0 or 4097, or a chunk carrying the
+       tail with ``tlast`` on its first beat, then the rest of the I/O, each
+       also with a one-unit I/O of another context in between. The egress
+       byte counts are worked out from the egress table and the stealing
+       rule and compared with what the port showed, every chunk from the
+       fault on must be zeros with the error flag on every beat, the code
+       must be 10, the other context must run clean, and a three-unit I/O on
+       the same context afterwards must run clean
    * - egress buffer with tailed units
      - ``cts_long_run``
      - 300 units of 520 bytes in each direction against a slow egress, so

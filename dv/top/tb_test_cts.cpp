@@ -887,6 +887,257 @@ void cts_key_contention(Env& env) {
   env.note(text);
 }
 
+// Egress chunks as the ports showed them, collected from the cycle hook
+struct SeenChunk {
+  uint32_t ctx = 0;
+  uint32_t bytes = 0;
+  bool io_end = false;
+  Bytes data;
+  std::vector<bool> error;  // per beat
+};
+
+class EgressLog {
+ public:
+  explicit EgressLog(Env& env) : env_(env) {
+    for (int dir = 0; dir < 2; dir++) counted_[dir] = env.egress_beats(dir);
+    env.set_cycle_hook([this]() { sample(); });
+  }
+  ~EgressLog() { env_.set_cycle_hook(nullptr); }
+
+  // Chunks of one context and direction since the last call
+  std::vector<SeenChunk> take(int dir, uint32_t ctx) {
+    std::vector<SeenChunk> picked;
+    std::vector<SeenChunk> kept;
+    for (SeenChunk& chunk : done_[dir]) {
+      (chunk.ctx == ctx ? picked : kept).push_back(std::move(chunk));
+    }
+    done_[dir] = std::move(kept);
+    return picked;
+  }
+
+ private:
+  struct Beat {
+    bool valid = false;
+    uint32_t ctx = 0;
+    uint32_t bytes = 0;
+    bool last = false;
+    bool error = false;
+    bool io_end = false;
+    Bytes data;
+  };
+
+  // The hook runs after the rising edge, so the beat a receiver took in this cycle is the one
+  // the port showed after the previous edge. The scoreboard's own record of it cross-checks that.
+  void sample() {
+    Vsj_top& top = env_.top();
+    for (int dir = 0; dir < 2; dir++) {
+      if (env_.egress_beats(dir) != counted_[dir]) {
+        counted_[dir] = env_.egress_beats(dir);
+        const EgressBeat& seen = env_.last_egress_beat(dir);
+        const Beat& beat = shown_[dir];
+        env_.check(beat.valid && seen.ctx == beat.ctx && seen.error == beat.error &&
+                       seen.last == beat.last,
+                   "egress log follows the scoreboard's beats");
+        if (open_[dir].data.empty()) {
+          open_[dir].ctx = beat.ctx;
+          open_[dir].bytes = beat.bytes;
+          open_[dir].io_end = beat.io_end;
+        }
+        open_[dir].data.insert(open_[dir].data.end(), beat.data.begin(), beat.data.end());
+        open_[dir].error.push_back(beat.error);
+        if (beat.last) {
+          open_[dir].data.resize(open_[dir].bytes);
+          done_[dir].push_back(std::move(open_[dir]));
+          open_[dir] = SeenChunk();
+        }
+      }
+      Beat& now = shown_[dir];
+      now.valid = dir == kEnc ? top.enc_out_tvalid : top.dec_out_tvalid;
+      now.ctx = dir == kEnc ? top.enc_out_tuser_ctx : top.dec_out_tuser_ctx;
+      now.bytes = dir == kEnc ? top.enc_out_tuser_bytes : top.dec_out_tuser_bytes;
+      now.last = dir == kEnc ? top.enc_out_tlast : top.dec_out_tlast;
+      now.error = dir == kEnc ? top.enc_out_tuser_error : top.dec_out_tuser_error;
+      now.io_end = dir == kEnc ? top.enc_out_tuser_io_end : top.dec_out_tuser_io_end;
+      const BeatPort& port = dir == kEnc ? top.enc_out_tdata : top.dec_out_tdata;
+      now.data.assign(kBeatBytes, 0);
+      for (int i = 0; i < kBeatBytes; i++) {
+        now.data[i] = static_cast<uint8_t>(port[i / 4] >> (8 * (i % 4)));
+      }
+    }
+  }
+
+  Env& env_;
+  uint64_t counted_[2] = {0, 0};
+  Beat shown_[2];
+  SeenChunk open_[2];
+  std::vector<SeenChunk> done_[2];
+};
+
+// Bytes an I/O from block 0 has emitted once `taken` of its `bytes` have arrived, when every
+// stealing pair leaves with the chunk that completes its tail
+uint64_t emitted(uint32_t unit_bytes, uint64_t taken, uint64_t bytes) {
+  if (taken == bytes) return bytes;
+  const uint64_t unit_start = taken / unit_bytes * unit_bytes;
+  const uint64_t into = taken - unit_start;
+  const uint64_t full = unit_bytes / 16 * 16;
+  if (unit_bytes % 16 != 0 && into >= full) return unit_start + full - 16;
+  return unit_start + into / 16 * 16;
+}
+
+enum class BadChunk { CountZero, CountOver, EarlyLast };
+
+// A two-unit I/O on `ctx` whose held block is followed by a chunk that fails framing, and then by
+// the rest of the I/O. With `other` set, a one-unit I/O of that context runs in between.
+void held_then_bad_chunk(Env& env, int dir, uint32_t ns, uint32_t unit_bytes, uint32_t ctx,
+                         BadChunk kind, int64_t other, uint64_t unit) {
+  EgressLog log(env);
+  const uint32_t bytes = 2 * unit_bytes;
+  const uint32_t held_end = unit_bytes / 16 * 16;
+  const char* kind_names[] = {"byte count 0", "byte count 4097", "early tlast"};
+  const std::string name = std::string(dir_name(dir)) + ", " +
+                           kind_names[static_cast<int>(kind)] +
+                           format(", %" PRIu64 "-byte units, context %" PRIu64, unit_bytes, ctx);
+
+  // Held block
+  int64_t id = env.post_desc(make_desc(ctx, dir, ns, unit, bytes));
+  env.post_chunk(dir, ctx, env.random_bytes(held_end), id);
+  std::vector<uint32_t> chunks = {held_end};
+  std::vector<uint32_t> fault_egress;
+
+  // Another context between the held block and the fault
+  if (other >= 0) {
+    const uint32_t b = static_cast<uint32_t>(other);
+    int64_t other_id = env.post_desc(make_desc(b, dir, ns, unit + 10, unit_bytes));
+    env.post_chunk(dir, b, env.random_bytes(unit_bytes), other_id);
+  }
+
+  // Chunk that fails framing
+  if (kind == BadChunk::EarlyLast) {
+    const uint32_t size = unit_bytes % 16 + 32;
+    ChunkTx chunk = env.make_chunk(dir, ctx, env.random_bytes(size));
+    chunk.beats.resize(1);
+    chunk.beats[0].last = true;
+    chunk.in.fault_beat = 0;
+    std::fill(chunk.in.data.begin() + kBeatBytes, chunk.in.data.end(), 0);
+    env.post_chunk_tx(dir, std::move(chunk));
+    chunks.push_back(size);
+  } else {
+    ChunkTx chunk = env.make_chunk(dir, ctx, env.random_bytes(kBeatBytes));
+    const uint32_t count = kind == BadChunk::CountZero ? 0 : sj::kMaxChunkBytes + 1;
+    chunk.beats[0].bytes = count;
+    chunk.in.bytes = count;
+    env.post_chunk_tx(dir, std::move(chunk));
+    fault_egress.push_back(kBeatBytes);
+  }
+
+  // Tail and the rest
+  uint32_t sent = 0;
+  for (uint32_t size : chunks) sent += size;
+  const uint32_t rest = bytes - sent;
+  const uint32_t split = rest > 24 ? 24 : rest;
+  env.post_chunk(dir, ctx, env.random_bytes(split));
+  chunks.push_back(split);
+  if (rest > split) {
+    env.post_chunk(dir, ctx, env.random_bytes(rest - split));
+    chunks.push_back(rest - split);
+  }
+  env.drain();
+
+  // Byte counts from the egress table and the stealing rule
+  std::vector<uint32_t> want;
+  uint64_t taken = 0;
+  for (size_t k = 0; k < chunks.size(); k++) {
+    const uint64_t before = emitted(unit_bytes, taken, bytes);
+    taken += chunks[k];
+    const uint32_t count = static_cast<uint32_t>(emitted(unit_bytes, taken, bytes) - before);
+    if (count > 0) want.push_back(count);
+    if (k == 0) want.insert(want.end(), fault_egress.begin(), fault_egress.end());
+  }
+  std::vector<SeenChunk> seen = log.take(dir, ctx);
+  env.check(seen.size() == want.size(),
+            name + format(": %" PRIu64 " egress chunks, expected %" PRIu64, seen.size(),
+                          want.size()));
+  for (size_t k = 0; k < std::min(seen.size(), want.size()); k++) {
+    const SeenChunk& chunk = seen[k];
+    const std::string where = name + format(": egress chunk %" PRIu64, k);
+    env.check(chunk.bytes == want[k],
+              where + format(" has %" PRIu64 " bytes, expected %" PRIu64, chunk.bytes, want[k]));
+    env.check(chunk.io_end == (k + 1 == want.size()), where + " io_end");
+
+    // Everything after the held block's chunk is failed
+    const bool failed = k > 0;
+    const bool any_set = std::any_of(chunk.data.begin(), chunk.data.end(),
+                                     [](uint8_t byte) { return byte != 0; });
+    if (failed) {
+      env.check(!any_set, where + " leaves as zeros");
+      env.check(std::all_of(chunk.error.begin(), chunk.error.end(), [](bool e) { return e; }),
+                where + " has the error flag on every beat");
+    } else {
+      env.check(std::none_of(chunk.error.begin(), chunk.error.end(), [](bool e) { return e; }),
+                where + " has no error flag");
+    }
+  }
+  env.expect_ctx_error(ctx, sj::kErrFraming);
+
+  // The other context ran clean
+  if (other >= 0) {
+    const uint32_t b = static_cast<uint32_t>(other);
+    std::vector<SeenChunk> beside = log.take(dir, b);
+    env.check(beside.size() == 1 && beside[0].bytes == unit_bytes && beside[0].io_end &&
+                  std::none_of(beside[0].error.begin(), beside[0].error.end(),
+                               [](bool e) { return e; }),
+              name + format(": context %" PRIu64 " leaves one clean chunk", b));
+    env.expect_ctx_error(b, sj::kErrNone);
+  }
+  env.clear_errors();
+
+  // The context is free and a new I/O on it runs clean
+  env.check_ctx_state(ctx);
+  IoSpec again = env.make_io(ctx, dir, ns, unit + 20, 3 * unit_bytes,
+                             [&env](uint32_t left) { return env.random_chunk_size(left); });
+  again.chunks = cut(again.bytes, held_ends(unit_bytes, 0, again.bytes, true));
+  env.post_io(again);
+  env.drain();
+  env.expect_ctx_error(ctx, sj::kErrNone);
+  std::vector<SeenChunk> after = log.take(dir, ctx);
+  uint64_t after_bytes = 0;
+  for (const SeenChunk& chunk : after) after_bytes += chunk.bytes;
+  env.check(after_bytes == again.bytes, name + ": the next I/O emits every byte");
+  for (const SeenChunk& chunk : after) {
+    env.check(std::none_of(chunk.error.begin(), chunk.error.end(), [](bool e) { return e; }),
+              name + ": the next I/O has no error flag");
+  }
+}
+
+// A framing fault on a context between its held block and its tail
+void bad_chunk_in_steal(Env& env) {
+  env.start();
+  env.set_gap(10);
+  env.set_ready(Ready::Random, 80);
+  env.set_capture(true);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 520));
+  env.commit_ns(1, linear_ns(1, 40));
+
+  const BadChunk kinds[] = {BadChunk::CountZero, BadChunk::CountOver, BadChunk::EarlyLast};
+  uint32_t ctx = 1;
+  for (int dir = 0; dir < 2; dir++) {
+    for (uint32_t ns = 0; ns < 2; ns++) {
+      const uint32_t unit_bytes = ns == 0 ? 520 : 40;
+      for (BadChunk kind : kinds) {
+        for (bool beside : {false, true}) {
+          const int64_t other = beside ? static_cast<int64_t>(ctx + 1) : -1;
+          held_then_bad_chunk(env, dir, ns, unit_bytes, ctx, kind, other,
+                              env.rand_range(0, 100000));
+          ctx += 2;
+        }
+      }
+    }
+  }
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("cts_units", 301, cts_units),
     register_test("cts_tails", 302, cts_tails),
@@ -898,6 +1149,7 @@ const int registered[] = {
     register_test("cts_reset_held", 308, cts_reset_held),
     register_test("cts_stall_release", 309, cts_stall_release),
     register_test("cts_key_contention", 310, cts_key_contention),
+    register_test("bad_chunk_in_steal", 311, bad_chunk_in_steal),
 };
 
 }  // namespace

@@ -31,6 +31,7 @@ TOP_TESTS := \
   small:cts_long_run \
   small:cts_throughput \
   small:cts_reset_held \
+  small:bad_chunk_in_steal \
   small_public:key_clear \
   large:basic_enc \
   large:basic_dec \
