@@ -208,10 +208,12 @@ module sj_piece_contract
     `SJ_CONTRACT(fail_is_zero, !valid || !piece.fail || (piece.data == '0))
     `SJ_CONTRACT(hold_not_last, !valid || !(piece.hold || piece.recomb) || !piece.chunk_last)
 
-    // Held block, tail, then recombined block
+    // Held block, tail, then recombined block. A chunk of the context that
+    // fails its framing can pass between a held block and its tail, as
+    // failed pieces.
     `SJ_CONTRACT(hold_once, !known[lane] || !piece.hold || !piece_held[lane])
     `SJ_CONTRACT(tail_after_hold, !known[lane] || !piece.tail || piece_held[lane])
-    `SJ_CONTRACT(hold_meets_tail, !known[lane] || piece.tail || piece.recomb || !piece_held[lane])
+    `SJ_CONTRACT(hold_meets_tail, !known[lane] || piece.tail || piece.recomb || piece.fail || !piece_held[lane])
     `SJ_CONTRACT(recomb_after_tail, !valid || !piece.recomb || (due_q && (piece.ctx == due_ctx_q)))
     `SJ_CONTRACT(nothing_before_recomb, !valid || !due_q || piece.recomb)
 
