@@ -7,22 +7,23 @@ progress within a bound. Each job in ``formal/`` pairs a harness module with
 one unit. The harness drives the unit's inputs freely, constrains them only
 by the contract of the interface, and checks the outputs with shadow logic
 and one-expression assertions, because Yosys takes neither sequences nor
-implications. Every property also exists as a concurrent assertion in a
-checker. The checkers sit under ``rtl/chk/``. The top-level builds bind
-every checker there, and a unit build binds the checkers its ``files.f``
-lists.
+implications. Every property also exists as an assertion in a checker. The
+checkers sit under ``rtl/chk/``. The top-level builds bind every checker
+there, and a unit build binds the checkers its ``files.f`` lists.
+
+The order of the data path and the absence of plaintext on the write
+egress are proved unit by unit. Each internal interface of one direction
+has a contract, one checker that the proof of the driving unit asserts and
+the proof of the receiving unit assumes, and the same checkers are bound as
+assertions in every top-level test. The section Composition says how the
+unit proofs add up to the block's two invariants and where they do not yet.
 
 ``make formal`` runs every default task of every job with two engines at a
 time, writes the work folders and logs to ``build/formal``, prints one line
 per task and the wall time of each job, and fails unless every task passes.
-``FORMAL_SKIP`` names ``job:task`` pairs to leave out. The two order tasks
-of the ``top`` job do not finish (see Top level), so they are not default
-tasks and run only when named. In
-the recorded run of that CI part, with two engines at a time on a machine
-shared with layout runs, the jobs other than ``top`` took 4 min 48 s and the
-two zeroize tasks of ``top`` 9 min 4 s, 13 min 52 s in all. In the
-``.ci/run`` on two cores the jobs other than ``top`` took 3 min 42 s and
-``top`` 16 min 25 s.
+``FORMAL_SKIP`` names ``job:task`` pairs to leave out. ``make ci`` runs
+``make formal`` whole. The two order tasks of the ``top`` job do not finish
+(see Top level), so they are not default tasks and run only when named.
 
 How the harnesses work
 ----------------------
@@ -48,10 +49,13 @@ A head FIFO that accepts while full, or that shows its last entry instead of
 entry 0, fails ``head_fifo``. A ready skid whose ready follows ``out_ready``,
 or whose output is registered, fails ``ready_skid``.
 
-The ingress and egress harnesses follow one byte or beat with a nonzero
-value while every other byte is zero. These units never branch on data, so
-a single marked value stands for any data, and the solver no longer has to
-carry 128-bit words through the byte shifters.
+The data path harnesses follow one byte, or one piece, with a nonzero value
+while every other byte is zero. These units never branch on data, so a
+single marked value stands for any data, and the solver no longer has to
+carry 128-bit words through the byte shifters. The sequencer and the top
+level replace the cipher by an XOR with a fixed mask (``0x5a``, or ``0x3c``
+for a recombined block) and every tweak encryption by zero, so every output
+byte is known without modelling AES (see Top level).
 
 Unbounded proofs use ``abc pdr`` or k-induction. Where k-induction needs
 help, the harness adds helper assertions that tie the unit's internal state
@@ -59,11 +63,100 @@ to the shadow state (for example the FIFO pointers to the count, or the
 tracked beat to the RAM word that holds it). Helpers are proved like every
 other assertion.
 
+The data path jobs run at ``NumCtx`` 4 on a short copy of the package that
+each job makes with ``formal/common/sj_pkg_short.sed`` (``LaneLatency`` 2,
+``EgressDepth`` 8, ``ChunkBufBeats`` 8, ``EgressHeaderDepth`` 4,
+``TweakQueueDepth`` 4, ``FirstTweakDepth`` 2, ``IoBytesW`` 14), and each
+script checks with ``grep -c`` that every edit took effect. Every unit sizes
+itself from these constants, so the contracts of neighbouring jobs meet at
+the same sizes. The ``ingress`` job keeps the package constants, which for
+its two units differ only in the buffer depth.
+
+Every job has a cover task whose cover statements must be reached, and the
+data path jobs also have a control task. A control task runs the proof on a
+copy of the unit with one deliberate test bug, applied with ``sed`` in the
+job's script and checked with ``grep -c``, and passes only when the proof
+fails. These bugs exist only in the job's work folder.
+
+Interface contracts
+-------------------
+
+A contract is one module under ``rtl/chk/`` with a parameter ``Assume``.
+Every property in it is written once, through the ``SJ_CONTRACT`` macro of
+``rtl/chk/sj_contract.svh``, which makes it an immediate assertion when
+``Assume`` is 0 and an assumption when it is 1. The checker keeps whatever
+shadow state it needs, per context where the property is about a context's
+stream, and may show that state on output ports (for example the place in
+the context's stream of each piece) for a harness to use. The
+``*_contract_bind.sv`` files bind every contract into both directions of
+``sj_top`` with ``Assume`` 0, so every top-level test checks them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Checker
+     - Asserted in
+     - Assumed in
+   * - chunk headers ``ing_ctx_hdr``, ingress to planner
+     - ``sj_hdr_contract``
+     - ``ingress``, unbounded
+     - none. The ``planner`` harness writes the same rules itself, for
+       chunks of up to 64 bytes.
+   * - chunk buffer window ``cbuf_rpk_*``, inside ``sj_ingress``
+     - ``sj_window_contract``
+     - ``ingress``, unbounded
+     - ``repack``
+   * - plan segments ``ctx_ing_seg``, planner to repacker
+     - ``sj_seg_contract``
+     - ``planner``, bounded at 8 cycles
+     - none. The ``repack`` harness writes its own segment rules.
+   * - egress chunk headers ``ctx_eg_hdr``, planner to egress
+     - ``sj_eg_hdr_contract``
+     - ``planner``, bounded at 8 cycles
+     - none. The ``egress`` harness writes its own header rules.
+   * - piece groups ``ing_seq_*``, repacker to sequencer
+     - ``sj_group_contract``
+     - ``repack``, bounded at 6 cycles
+     - ``seq``
+   * - lane inputs and outputs ``seq_lane_*``, ``lane_seq_*``
+     - ``sj_lane_contract``
+     - ``seq``, on the real ``sj_lane_ctl`` of the cut lane
+     - none. The sequencer proof contains the lane.
+   * - finished pieces ``seq_cts_*`` (also ``seq_eg_*``), sequencer to
+       stealing unit and egress
+     - ``sj_piece_contract``
+     - ``seq``, unbounded
+     - ``cts``. The ``egress`` harness writes its own piece rules.
+   * - recombined pieces against their offer, sequencer to stealing unit
+     - ``sj_recomb_issue_contract``
+     - ``seq``, unbounded
+     - ``cts``
+   * - recombined block ``cts_seq_recomb_*`` and held-block credit
+       ``cts_seq_credit``, stealing unit to sequencer
+     - ``sj_recomb_contract``
+     - ``cts``, unbounded
+     - ``seq``
+   * - ``C_m`` on ``cts_eg_*``, stealing unit to egress
+     - ``sj_cm_contract``
+     - ``cts``, unbounded
+     - ``seq``, for the credit a tail stands for. The ``egress`` harness
+       writes its own ``C_m`` rules.
+   * - egress credits ``eg_seq_credit``, egress to sequencer
+     - ``sj_credit_contract``
+     - ``egress``, unbounded
+     - ``seq``
+
+Each unit section below gives the properties of the contracts the unit
+drives.
+
 Jobs
 ----
 
 Every job ran with two engines at a time. The wall time is that of the
-whole job, with all its tasks including the cover tasks.
+whole job, with all its tasks including the cover and control tasks, as
+``make formal`` printed it in the ``.ci/run`` given in the README, on two
+cores.
 
 .. list-table::
    :header-rows: 1
@@ -77,63 +170,94 @@ whole job, with all its tasks including the cover tasks.
      - ``sj_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - k-induction, depth 4
      - pass, unbounded
-     - 4 s
+     - @fifo@
    * - ``head_fifo``
      - ``sj_head_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - ``abc pdr``
      - pass, unbounded
-     - 5 s
+     - @head_fifo@
    * - ``skid``
      - ``sj_skid``, 2 bits wide
      - ``abc pdr``
      - pass, unbounded
-     - 1 s
+     - @skid@
    * - ``ready_skid``
      - ``sj_ready_skid``, 2 bits wide
      - ``abc pdr``
      - pass, unbounded
-     - 1 s
+     - @ready_skid@
    * - ``rec_wbuf``
      - ``sj_rec_wbuf``, ``NumCtx`` 4, 4 bits wide, 2 and 3 entries
      - ``abc pdr``
      - pass, unbounded
-     - 3 s
+     - @rec_wbuf@
    * - ``jump``
      - ``sj_tweak_jump``
      - ``abc pdr``
      - pass, unbounded
-     - 57 s
+     - @jump@
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
      - k-induction, depth 4
      - pass, unbounded
-     - 72 s
-   * - ``egress``
-     - ``sj_egress``, one lane, package depths (80 pieces, 16 headers)
-     - ``abc bmc3``
-     - pass, bounded at 10 cycles from reset
-     - 81 s
+     - @egress_buf@
    * - ``ingress``
      - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, wired as in
-       ``sj_ingress``, repacker pops free
+       ``sj_ingress``, package constants, repacker pops free
      - k-induction, depth 3
-     - pass, unbounded
-     - 64 s
+     - pass, unbounded, with the header and window contracts asserted
+     - @ingress@
+   * - ``planner``
+     - ``sj_planner`` of the write direction, ``NumCtx`` 4, short package,
+       plan records written by the harness
+     - ``smtbmc yices``
+     - pass, bounded at 8 cycles from reset. The cover reaches a tail in a
+       chunk of its own after another context's chunk at step 13, and the
+       control copy fails at step 9.
+     - @planner@
+   * - ``repack``
+     - ``sj_repack``, one lane, ``NumCtx`` 4, short package
+     - ``abc bmc3``
+     - pass, bounded at 6 cycles from reset. The cover reaches a carried
+       byte completed after another context's chunk at step 5, and the
+       control copy fails at step 3.
+     - @repack@
+   * - ``seq``
+     - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
+       ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
+       ``NumCtx`` 4, ``NumNs`` 2, short package, both directions
+     - k-induction, depth 4
+     - pass, unbounded, both directions. The cover reaches the interleaved
+       stealing pair at step 14, and both control copies fail.
+     - @seq@
+   * - ``cts``
+     - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
+     - k-induction, depth 3
+     - pass, unbounded, at one and two lanes. The cover reaches a tail in a
+       chunk of its own after another context's chunk at step 7, and both
+       control copies fail.
+     - @cts@
+   * - ``egress``
+     - ``sj_egress``, one lane, short package (8 pieces, 4 headers)
+     - ``smtbmc bitwuzla``, induction of depth one split into 26 tasks
+     - pass, unbounded. The cover reaches a ``C_m`` through the RAM path
+       after interleaved chunks at step 16, and the control copy fails.
+     - @egress@
    * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
      - ``abc pdr``, and ``smtbmc yices`` for the cover
      - pass, unbounded. The cover reaches a finished zeroize at step 41.
-     - 3 min 50 s and 9 min 13 s, run side by side
-   * - ``top``, ``order``
+     - @top@
+   * - ``top``, ``order`` (not a default task)
      - as for ``zeroize``, with the short pipeline and the preset namespace
        table of the order tasks
      - ``abc bmc3``, depth 140
      - did not finish. No counterexample in frames 0 to 28, then stopped by
        the 900-second timeout inside frame 29.
      - 15 min
-   * - ``top``, ``order_cover``
+   * - ``top``, ``order_cover`` (not a default task)
      - as for ``order``
      - ``smtbmc yices``, depth 140
      - did not finish. A passed byte leaves in each direction at step 29,
@@ -145,12 +269,1449 @@ whole job, with all its tasks including the cover tasks.
      - pass, the expected failure of ``byte_in_place`` at step 29
      - 5 min 16 s
 
-Every job also has a cover task that must reach its cover
-statements (a full FIFO with the tracked entry leaving, a beat passing
-straight through the empty ready skid, the egress buffer RAM wrapping with the
-tracked piece inside, a fill beat reaching the repacker, the longest jump
-finishing after 103 cycles, and so on). A cover task that fails to reach one
-shows that its harness has become vacuous.
+Composition
+-----------
+
+The two invariants are stated for one direction at a time: every ingress
+byte leaves that direction's egress exactly once, under its own context and
+at the place in its context's stream that ciphertext stealing gives it, as
+its lane output or as zero with the error flag, and no write-direction
+egress byte carries its plaintext value. They follow from the unit proofs
+along the data path, each link handing the next one a stream whose places
+it has fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Job
+     - What it hands on
+   * - port and chunk buffer
+     - ``ingress``
+     - every accepted beat, and every zero fill beat after an early
+       ``tlast``, reaches the repacker's window once and in order, with its
+       failed and chunk-end bits, and every chunk's header reaches the
+       planner once and in order
+   * - planner
+     - ``planner``
+     - the segments of every chunk, in chunk order, adding up to the chunk's
+       bytes and marked for the context's place in its I/O, and one egress
+       header per chunk with the egress byte count
+   * - repacker
+     - ``repack``
+     - every window byte, once, in the piece and lane its segment gives, at
+       its place in the context's stream (the group contract's
+       ``piece_place``)
+   * - sequencer
+     - ``seq``
+     - input piece ``k`` of a context leaves as output piece ``k`` of that
+       context with its byte count and flags, as the lane output or as zero
+       with the fail bit. A held block, its tail and the recombined block
+       leave in that order.
+   * - stealing unit
+     - ``cts``
+     - the tail's bytes joined with the held block as the recombined block,
+       and ``C_m`` with the tail's context, byte count and ``chunk_last``
+   * - egress
+     - ``egress``
+     - every byte of every piece at its own offset in its own chunk, a
+       failed byte as zero with the error flag, ``tlast`` and the sideband
+       of the chunk's header
+
+Because each piece keeps its byte count through the sequencer, and the
+stealing unit only rearranges the bytes of a stealing pair as the table in
+Top level gives, a byte's place in its context's stream is the same number
+on every interface. The plaintext property needs no composition beyond
+this. The sequencer proof shows that a write-direction piece other than a
+tail leaves as the lane output or as zeros, the stealing unit sends a tail's
+bytes only inside the recombined block, which goes back through the lane,
+and egress drops every held block and tail piece it receives (its proof lets
+them carry any data).
+
+The ``seq`` and ``cts`` jobs assume each other's contracts. This circular
+use is sound for these safety properties because neither unit has a path
+from an input port to an output port that passes no flop (``make
+unit-paths`` checks every layout entry), so what a unit drives in a cycle is
+fixed by its inputs in earlier cycles. An induction over the cycles from
+reset then shows that both contracts hold in every cycle. The handshake
+properties read the receiver's ready in the same cycle, and every such ready
+comes from a flop of the receiver.
+
+The theorem is not yet complete. These are the gaps, each an assumption
+that no proof discharges or a link that is proved only for a bounded time:
+
+- The ``planner`` and ``repack`` proofs are bounded, at 8 and 6 cycles from
+  reset. The segment, egress header and group contracts are therefore
+  proved only for those first cycles, and beyond them they are checked as
+  assertions in the top-level tests alone. The planner stalls in step 8
+  under every solver tried, and the repacker in step 6. Both need helper
+  assertions that tie the plan records and the repacker's window, skid and
+  carry record to the contracts' places.
+- The ``repack`` harness assumes its own segment rules instead of
+  ``sj_seg_contract``, the ``planner`` harness its own chunk header rules
+  instead of ``sj_hdr_contract``, and the ``egress`` harness its own rules
+  for pieces, ``C_m`` and headers instead of ``sj_piece_contract``,
+  ``sj_cm_contract`` and ``sj_eg_hdr_contract``. The rules were written to
+  match, but no proof shows that they follow from the contracts.
+- The egress harness assumes that the pieces of a chunk arrive only after
+  its header, carry its context and add up to its byte count with
+  ``chunk_last`` on the last. No single contract states this. It ties the
+  planner's headers to the segments, groups and pieces of three other
+  units. Nor does any contract bound the credits that ``C_m`` takes, which
+  egress assumes together with the sequencer's own pieces.
+- The sequencer harness assumes that no idle group of a context comes
+  between its held block and the tail. The group contract does not promise
+  this, because a chunk that fails its framing can arrive there, and the
+  sequencer then sends a failed piece of that context between the two,
+  which ``sj_piece_contract`` allows only as failed pieces. Without the
+  assumption the induction of the ``seq`` job no longer closes, so the
+  sequencer's handling of that case rests on the top-level test
+  ``bad_chunk_in_steal``. The ``cts`` job assumes the contract with such
+  pieces allowed. The sequencer harness also assumes that an idle group
+  carries no held block and no tail, which the architecture states but the
+  group contract does not.
+- The ``cts`` job assumes ``tail_after_hold`` of the piece contract, so it no
+  longer reaches a tail that finds nothing parked, which only a reset leaves
+  behind.
+- Descriptor intake is in no job. The ``planner`` harness writes plan
+  records the way intake does.
+- Every tweak is zero in the sequencer and top-level jobs, so the pairing of
+  a tweak with its block is left to the top-level tests, which compare every
+  ciphertext with OpenSSL. No job proves a property of the tweak generator
+  or of the key manager's read port.
+- The sequencer, repacker and egress proofs run at one lane, and the
+  stealing unit at one and two. The large build's two-lane data path is
+  checked by the bound contracts in simulation only. Every job runs at
+  ``NumCtx`` 4.
+
+The whole-block task ``order`` of the ``top`` job would close every one of
+these gaps at once for the sizes it runs, but it does not finish (see Top
+level).
+
+Ingress contracts and proofs
+----------------------------
+
+Ingress drives three interfaces that other proofs rely on: the chunk headers
+to the planner, the chunk buffer window inside ``sj_ingress``, and the piece
+groups to the sequencer. Each has one checker under ``rtl/chk/``, written
+through ``SJ_CONTRACT`` so that the same file is an assertion where ingress
+drives the interface and an assumption where a unit receives it.
+``rtl/chk/sj_ingress_contract_bind.sv`` binds the header and group checkers
+into ``sj_top`` for both directions, and the window checker into every
+``sj_ingress``, where the window signals are local.
+
+Chunk header contract
+~~~~~~~~~~~~~~~~~~~~~
+
+``sj_hdr_contract`` watches the stream port as well as the header port. It
+frames chunks the way the port does (a chunk starts with the first beat after
+a chunk end, and ends on ``tlast`` or on the beat its byte count calls for)
+and queues the header each chunk is owed. The number of owed headers is
+exposed on ``hdr_pending``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``hdr_after_its_chunk``
+     - a header is taken only while a chunk is owed one, so never in the
+       cycle of its first beat
+   * - ``hdr_in_chunk_order``
+     - the header taken is the oldest owed one, with the chunk's context,
+       byte count and ``bad`` bit
+   * - ``hdr_owed_bound``
+     - at most ``HeaderQueueDepth`` headers are owed
+   * - ``hdr_held_while_stalled``
+     - a header that is not taken stays valid and unchanged
+   * - ``hdr_bad_is_one_beat``
+     - a ``bad`` header carries the beat width as its byte count, so its
+       chunk is one beat
+   * - ``hdr_bytes_in_range``
+     - the byte count is 1 to 4096
+
+Chunk buffer window contract
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sj_window_contract`` states what the repacker may rely on in the two window
+entries it sees. A beat stays in the window until it is popped, and a beat
+that stays moves down by the number popped with its data, failed bit and
+chunk-end bit unchanged. Beats therefore reach the repacker once and in
+order. Which beat of the stream each one is, and that fill beats after an
+early ``tlast`` are zero and failed, is the transfer property of the
+``ingress`` harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``window_keeps_unpopped``
+     - the count never drops below the beats left after the last pop
+   * - ``window_shifts_in_order``
+     - a visible beat that was not popped shows next cycle in entry
+       ``i - pop``, unchanged
+
+The pop limits (at most the count, never three) are the repacker's side of
+the interface. The ``ingress`` harness assumes them and the ``repack``
+harness asserts them as ``pop_within_window``.
+
+Piece group contract
+~~~~~~~~~~~~~~~~~~~~
+
+``sj_group_contract`` keeps, per context, the place in the context's stream
+of the next byte that leaves, and exposes the place of every lane's first
+byte on ``piece_place``. Idle groups count in a second stream of their own
+context, because an idle chunk can arrive between a chunk that leaves open
+bytes in the carry record and the chunk that completes them. It also keeps a
+held-block flag per context and the framing of the current chunk.
+``group_tracked`` is low for a context at or above ``NumCtx``, which the
+checker does not follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``group_held_while_stalled``
+     - a group that is not taken stays valid with the same flags, lanes and
+       pieces
+   * - ``group_lanes_from_zero``
+     - lane 0 is valid and the valid lanes have no gap
+   * - ``group_piece_sizes``
+     - a piece holds 1 to 16 bytes, a held block 16 and a tail fewer, and
+       only the last valid lane can hold a short piece
+   * - ``group_hold_meets_tail``
+     - in a context's stream (idle groups left out), the piece after a held
+       block is its tail and every tail follows a held block
+   * - ``group_chunk_framing``
+     - ``chunk_first`` is set exactly on the group after a ``chunk_last``
+       group, and the groups between keep the chunk's context
+   * - ``group_out_last_once``
+     - a chunk has at most one ``out_last`` piece, never a held block, and
+       only a held block follows it in the chunk
+
+Which byte each piece holds, and the per-piece flags against the segment
+(``hold`` on the last full piece, ``tail`` on the short piece, ``out_last``,
+``chunk_first``, ``chunk_last``, ``unit_begin``, ``tq_pop``, ``fail``), are
+checked by the ``repack`` harness with a tracked byte. The seq proof can use
+``piece_place`` to give each byte a place in its context's stream.
+
+The ``ingress`` job
+~~~~~~~~~~~~~~~~~~~
+
+The existing job now also asserts ``sj_hdr_contract`` and
+``sj_window_contract`` against the real port and chunk buffer. Two helper
+assertions make the k-induction close: the owed headers equal the entries of
+the header queue and the ingress register and are well formed, and the
+window checker's copy of the last cycle's window equals the buffer's window
+entries. The job keeps the package constants (a 64-entry buffer), which is
+stronger for these two units than the short package, whose only change that
+reaches them is an 8-entry buffer.
+
+The ``repack`` job
+~~~~~~~~~~~~~~~~~~
+
+``formal/repack/sj_repack_fv.sv`` runs ``sj_repack`` at one lane and
+``NumCtx`` 4 on the short package. The window comes from free inputs under
+``sj_window_contract`` (assumed), and the groups are checked by
+``sj_group_contract`` (asserted). The harness gives every window byte an
+address (beat number times 16 plus the byte lane), lays each segment over
+those addresses from its chunk's first beat, and gives each segment's first
+byte its place in the context's stream. One byte is tracked: it is chosen
+when its beat first shows in the window, it is the only nonzero byte, and
+the harness finds the segment that emits it. That is the segment that covers
+it, or for a byte left in the carry record the next non-idle first segment of
+the same context whose open bytes and own bytes complete the piece. We take
+the open bytes from the segment (the plan), never from the carry record.
+
+The transfer property says that the tracked byte leaves exactly once, in the
+piece and lane of its emitting segment that the byte's position gives, at its
+byte offset in that piece and at its place in the context's stream, with
+the piece's byte count and flags and the group's flags as the segment asks,
+and with ``fail`` when its beat failed. No other output byte is ever
+nonzero, so a byte that is duplicated, moved or taken from the wrong beat
+fails at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``no_stray_byte``
+     - every nonzero output byte is the tracked byte at its expected spot
+   * - ``byte_value``, ``byte_once``
+     - the tracked byte leaves with its value, once
+   * - ``byte_piece``, ``byte_group``
+     - the piece's byte count, ``hold``, ``tail``, ``out_last`` and
+       ``fail``, and the group's context, unit, ``fail``, ``idle``,
+       ``chunk_first``, ``chunk_last``, ``unit_begin`` and ``tq_pop``
+   * - ``byte_place``
+     - the piece's place from ``sj_group_contract`` plus the byte offset is
+       the byte's place in its context's stream
+   * - ``pieces_in_segment_order``
+     - groups leave in segment order, never crossing a segment, and each
+       segment gives exactly the pieces its bytes call for
+   * - ``open_bytes_are_carried``
+     - a first segment's open bytes equal what the context's last chunk
+       left in the carry record
+   * - ``pop_within_window``
+     - the repacker pops at most the beats its window shows
+
+The segment assumptions are written in the harness. They keep the rules
+the repacker relies on: a waiting segment holds, segments of a chunk are
+consecutive with one context, a segment has 1 or more bytes and a chunk at
+most 64, open bytes come only on a first segment and equal the context's
+carried bytes (none for an idle chunk), a middle segment without ``flush``
+ends on a piece boundary, a segment emits a piece unless it only adds to the
+carry at the chunk end, an idle chunk is one flushed segment without
+``hold`` or ``tail``, a held block is a full piece whose tail is the next
+piece of its context, and ``last_piece`` and ``out_last`` follow the rules
+of the segment contract.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job and task
+     - Unit and size
+     - Engine
+     - Result
+     - Wall time
+   * - ``ingress``, ``prove``
+     - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, package constants,
+       with the header and window contracts asserted
+     - k-induction, depth 3
+     - pass, unbounded
+     - 3 min 27 s (1 min 14 s CPU). The job without the contracts took
+       2 min 59 s (1 min 13 s CPU) on the same loaded machine.
+   * - ``ingress``, ``cover``
+     - as above
+     - ``smtbmc bitwuzla``, depth 14
+     - pass, all four covers reached by step 7
+     - 9 s
+   * - ``repack``, ``prove``
+     - ``sj_repack``, one lane, ``NumCtx`` 4, short package
+     - ``abc bmc3``, depth 6
+     - pass, bounded at 6 cycles from reset (steps 0 to 5)
+     - 3 min 35 s to 7 min 33 s on a machine loaded about 4 times over
+       (the engine took 199 s to 430 s)
+   * - ``repack``, ``cover``
+     - as above
+     - ``smtbmc yices``, depth 16
+     - pass. A tail and a tracked byte in a tail are reached at step 4, and
+       a carried byte completed in a later chunk of its context after
+       another context's chunk at step 5.
+     - 8 s
+   * - ``repack``, ``control``
+     - as above, with the first two bytes of every piece swapped in a copy
+       of ``sj_repack``
+     - ``smtbmc bitwuzla``, depth 14
+     - pass, the expected failure of ``byte_value`` and ``no_stray_byte``
+       at step 3
+     - 7 s
+   * - ``repack``, ``prove2`` (not a default task)
+     - as ``prove`` at two lanes
+     - ``abc bmc3``, depth 5
+     - pass, bounded at 5 cycles from reset (steps 0 to 4), one step short
+       of the carried byte of the hard case
+     - 2 min 8 s with ``cover2`` (1 min 37 s in the engine)
+   * - ``repack``, ``cover2`` (not a default task)
+     - as ``cover`` at two lanes
+     - ``smtbmc yices``, depth 12
+     - pass, the three covers reached by step 5
+     - 4 s
+
+The three default tasks of ``repack`` took 3 min 57 s together (2 min 29 s
+CPU) in the last run, almost all of it in the last frame of ``prove``.
+
+The contract checkers were bound in the small top-level build and passed
+the tests ``roundtrip``, ``cts_roundtrip``, ``chunk_any_byte``,
+``new_io_after_carry``, ``interleave``, ``cts_interleave``, ``errors``,
+``cts_errors``, ``cts_tails`` and ``short_units``. The large build was not
+run with them.
+
+What is not covered
+~~~~~~~~~~~~~~~~~~~
+
+The ``repack`` proof is bounded. Six cycles from reset are enough for the
+carried byte of the hard case and for a held block with its tail, but not
+for a long chunk, a full window at the time of a carry, or a carry record
+write that waits behind a full write buffer. The sixth frame alone takes
+about five minutes, so a deeper bound does not fit the budget. k-induction
+needs helper assertions that place the tracked byte in the window, the
+output skid or the carry record, and tie the repacker's shift and byte count
+to the harness's segment addresses. The first of these were tried but made
+the bounded check slower, and they are not in the job.
+
+The segment side of ``repack`` is the harness rules above, not the
+planner's ``sj_seg_contract``, and the composition needs them to follow from
+it. An earlier form of the harness assumed that contract (with free headers
+and plan records as intake writes them) and reached six steps with
+``smtbmc bitwuzla`` in about 2.5 minutes, but not seven in ten. The final
+check has not been run with it. That run also showed that the contract lets
+a failed plan record be cut as a live one after a raced bad chunk, which
+leaves open bytes in the carry record that the next chunk does not take (a
+chunk of 4 bytes into a 20-byte unit, then a 2-byte chunk with
+``open_bytes`` 0). The real planner may never do this, but the contract
+does not say so.
+
+The harness also assumes that chunks of the window start on a beat of their
+own and that a chunk's beats are the ones its segments' bytes call for.
+Ingress asserts this only in simulation (``sj_ingress_chk``), because the
+window contract does not see the headers. Contexts at or above ``NumCtx``
+and chunks over 64 bytes are not driven. The piece ``fail`` bit is checked
+in one direction only: a piece holding a byte of a failed beat has it set.
+
+The group contract does not promise that no idle group of a context comes
+between its held block and the tail, because a bad chunk of that context can
+arrive there.
+
+Planner
+-------
+
+The ``planner`` job checks one planner (``sj_planner`` with ``sj_planner_seg``
+and ``sj_planner_count``, encrypt direction) at ``NumCtx`` 4 on the short
+package. The harness ``formal/planner/sj_planner_fv.sv`` drives the chunk
+header port, the context bits, the plan record of each accepted descriptor and
+the ready of the three output ports freely, and asserts the segment and egress
+header contracts on the outputs. The segment port is qualified as in
+``sj_top``, so a segment leaves only once its egress header has been taken.
+
+Contracts
+~~~~~~~~~
+
+Both contracts follow each context's place in its I/O. The segment contract
+starts a context from the plan record that intake writes for it
+(``intake_plan_wr_*`` into the planner of the direction), takes the chunk
+headers the planner accepts in order, and moves the place on with every
+segment. The place holds the bytes left in the I/O and in the current unit,
+the open bytes of an incomplete block or tail, the unit number, and whether
+the I/O has failed, has a tail, has begun its unit or is still in its first
+unit. From these the contract works out every field of the segment on the
+port, and from the segments the bytes each chunk brings to egress. The egress
+header contract takes that count from the segment contract's outputs, so the
+two are bound together.
+
+A chunk belongs to its context's I/O when the context has bytes left and the
+header is not ``bad``. A chunk whose header was taken before its context's
+plan record was written can go either way in the planner (see "Descriptors"
+in the interface description), and for such a chunk the contract follows the
+segment's ``idle`` bit. When that chunk is ``bad`` and the planner counted it,
+the I/O fails, which the contract cannot see, so it takes the failed state
+from the I/O's next segment.
+
+.. list-table:: Plan segment contract (``sj_seg_contract``)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``seg_has_chunk``, ``chunks_bounded``
+     - a segment belongs to a chunk whose header was taken, and at most 8
+       chunks are between the header port and their last segment
+   * - ``seg_own_ctx``, ``seg_chunk_first``, ``seg_chunk_last``
+     - segments leave in chunk order with their chunk's context, and
+       ``chunk_first`` and ``chunk_last`` mark exactly a chunk's first and
+       last segment
+   * - ``seg_bytes_in_place``, ``seg_not_empty``
+     - a segment runs to the end of its unit or of the chunk, whichever is
+       first. Without a tail, bytes of the next unit that complete no block
+       are folded in. The ``seg_bytes`` of a chunk add up to its header's
+       ``bytes``, and none is 0.
+   * - ``seg_idle``
+     - ``idle`` is set exactly on a chunk outside its context's I/O or with a
+       ``bad`` header, which is then one segment of the whole chunk with
+       ``flush`` and ``fail``
+   * - ``seg_open``
+     - ``open_bytes`` is the context's open bytes on a chunk's first segment
+       and 0 otherwise
+   * - ``seg_unit``
+     - ``unit`` is the number of the unit the segment starts in (not checked
+       on idle chunks and on the rest of an overrun after a tail)
+   * - ``seg_flush``, ``seg_hold``, ``seg_tail``
+     - ``flush`` at the I/O end and at the end of every unit with a tail.
+       ``hold`` on the segment in which the unit's last full block
+       completes, ``tail`` on the segment that ends the unit. An overrun that
+       finds a held block is cut as the tail and the rest, both failed.
+   * - ``seg_unit_begin``, ``seg_tq_pop``
+     - ``unit_begin`` on the segment with the unit's first piece, ``tq_pop``
+       on it unless the unit is the I/O's first or the I/O has failed
+   * - ``seg_fail``
+     - ``fail`` as the I/O stands: failed at intake, after a ``bad`` chunk,
+       an overrun or a unit past 2^64 - 1
+   * - ``last_piece_*``
+     - ``last_piece`` is on the last segment of the chunk that emits a piece,
+       or on its last segment when none does
+   * - ``out_last_*``
+     - ``out_last`` is on the last segment with a piece that reaches egress
+       (a held block does not, a tail does), and on none when the chunk has
+       no such piece
+   * - ``seg_held``
+     - a segment that was not taken is offered again unchanged
+
+.. list-table:: Egress header contract (``sj_eg_hdr_contract``)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``eg_hdr_held``, ``eg_hdr_nonzero``
+     - a header that was not taken stays, and ``bytes`` is never 0
+   * - ``eg_hdr_before_chunk``, ``eg_hdr_of_chunk``
+     - every chunk whose egress count is nonzero has a header, taken no
+       later than the chunk's first segment, with the chunk's context, the
+       count and ``io_end``. The count is the sum over the chunk's segments
+       of the bytes its pieces bring to egress: every full piece, the short
+       piece on ``flush``, less a held block, plus 16 for the recombined
+       block with a tail. ``io_end`` is set when the chunk ends or overruns
+       its I/O.
+   * - ``eg_hdr_no_extra``
+     - no more headers are taken than chunks are in flight
+
+A receiver uses the contracts with ``Assume`` set to 1. The repacker proof
+drives the segment contract's header and plan record inputs from its own
+harness, and the intake rules of the ``planner`` harness tell it which plan
+records to allow. The egress proof has no segments beside it, so it sets the
+egress header contract's ``Chunks`` parameter to 0, which keeps only
+``eg_hdr_held`` and ``eg_hdr_nonzero``. Otherwise it would have to run the
+segment contract too, with free segments, to drive the chunk inputs.
+
+The segment contract gives the repacker, per segment, the bytes of the chunk
+it consumes (``seg_bytes``), the pieces it emits
+(``(open_bytes + seg_bytes) / 16`` full ones and a short one on ``flush``),
+and which piece is held, which is the tail and where ``out_last`` and
+``last_piece`` go. Both contracts are bound as assertions into both planners
+of ``sj_top`` by ``rtl/chk/sj_planner_contract_bind.sv``. The unit-level
+cover statements stay in the harness.
+
+What the proof assumes
+~~~~~~~~~~~~~~~~~~~~~~
+
+Descriptor intake is not part of the job. The harness writes a plan record
+the way intake does: a unit size of 16 to 48 bytes, an I/O of 1 to 128 bytes
+from block ``j``, units 0 to 255 and either a failed record (no tail) or one
+whose layout intake accepts, which ends on a block boundary before its last
+unit's held block or at the end of a unit. A context becomes busy with its
+descriptor, is setup-pending for a free time, and is freed once its I/O has
+ended (at any time for the other direction). Headers stay until taken, name
+a context below 6, and carry 1 to 64 bytes, or 16 when ``bad``, which are the
+chunk header contract's rules with a shorter chunk. The ready inputs are
+free.
+
+Results
+~~~~~~~
+
+The job has three default tasks. ``bmc`` checks both contracts for 8 cycles
+from reset with ``smtbmc yices``, in 74 seconds alone and 150 seconds beside
+the other two tasks on a loaded machine. The first segment of a chunk of a
+context's I/O can leave at step 7, so the bound covers each context's first
+segments only. ``cover`` reaches, within 14 steps, a chunk with two units
+(step 6), a header with ``io_end`` (step 6), a ``tq_pop`` segment (step 8), a
+held block (step 9), an overrun cut after a held block (step 10) and the hard
+case, a chunk whose segment holds a block, then another context's chunk, then
+the first context's chunk with nothing but the tail (step 13). ``control``
+runs on a copy of ``sj_planner_seg`` whose segments never carry ``hold``,
+checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as expected.
+With two tasks at a time the whole job took 2 min 31 s.
+
+The bound falls far short of the hard case, because step 8 is where every
+solver stalls. With ``smtbmc yices`` step 7 takes about 50 seconds and step 8
+did not finish in 34 minutes.
+``smtbmc bitwuzla`` sat in step 8 for 4 minutes and ``abc bmc3`` in frame 8
+for 2 minutes before we stopped them. The byte count alone, a fixed unit size
+of 24 or 32 bytes, or two contexts with every ready high and no ``bad``
+header did not get past step 8 either. Chunk order and context alone passed
+step 8 in 12 seconds. ``abc pdr`` stalled near frame 9 with every property,
+and ran 10 minutes near frame 6 without a proof with the order properties
+only. An unbounded proof needs helper assertions that tie the plan records
+in the record buffer and in the read, hold and cut stages, and the segments
+in the segment queue, to the contract's places. These are not written yet.
+
+In the top-level builds both contracts are asserted in both directions. All
+46 tests of the small build in the test list pass with them (seed 1), and so
+do roundtrip, cts_roundtrip, cts_errors, scopes, cts_interleave and
+interleave in the large build. The first runs found two places where the
+contract asked more than the interface gives (the unit of an overrun's rest,
+and a unit past 2^64 - 1) and no fault in the planner.
+
+Not covered
+~~~~~~~~~~~
+
+- descriptor intake and its plan record (the harness writes the record)
+- the decrypt planner, which differs only in the direction it classifies
+  and puts in tweak requests
+- chunks above 64 bytes and I/Os above 128 bytes
+- a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
+  only the top-level ``scopes`` test reaches
+- anything past 8 cycles from reset in the proof
+
+Sequencer
+---------
+
+The ``seq`` job proves one direction's sequencer on its own, cut at its
+interfaces. The harness ``formal/seq/sj_xts_seq_fv.sv`` instantiates
+``sj_xts_seq`` (with ``sj_seq_steal`` and ``sj_seq_exit`` inside),
+``sj_lane_feed`` and the cut lane of the top-level proof, so the real
+``sj_lane_ctl`` pipeline carries every request with the two-mask XOR cipher.
+It runs at ``NumCtx`` 4, ``NumNs`` 2 and one lane on the short package. The
+write sequencer runs with ``TweakSlot`` set, as in the small build, so a free
+tweak encryption can take lane 0 in any cycle. Everything the sequencer
+receives is an input of the harness: piece groups, tweak queue entries,
+tweak record initialisations, key read responses, namespace state, the
+recombined block offer and both kinds of credit.
+
+Tracking
+~~~~~~~~
+
+We follow one piece, picked by its context and its number in that context's
+stream (``track_ctx``, ``track_index``), and one byte of it, its byte 0,
+which holds a free nonzero value while every other input byte is zero. The
+sequencer never moves bytes inside a block (every data step is an XOR, a
+zero or a whole-block select), so byte 0 stands for any byte. Counting
+pieces instead of bytes keeps adders out of the solver, and byte places
+follow because every piece is also shown to keep its byte count. Output
+piece ``k`` of a context must be input piece ``k``: same byte count, same
+``hold`` and ``tail``, ``chunk_last`` equal to the input's ``out_last``, the
+fail bit kept, and byte 0 as in this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece as it leaves
+     - Byte 0
+   * - failed
+     - zero
+   * - ``tail``
+     - ``P``, the tail's bytes as they came in
+   * - any other
+     - ``P xor 0x5a``
+   * - ``recomb``
+     - the accepted offer ``R xor 0x3c``, checked on all 16 bytes
+
+Every tweak in the harness is the constant zero. The cut cipher cancels a
+tweak (``E(P xor T) xor T`` is ``P xor mask`` for any ``T``), so a zero
+tweak loses nothing the cut cipher could show, and it keeps 128-bit tweaks
+out of the solver. A tweak paired with the wrong block is left to the
+top-level tests, which compare every ciphertext with OpenSSL.
+
+Contracts
+~~~~~~~~~
+
+The job asserts both contracts the sequencer drives. They are also bound,
+as assertions, into both directions of ``sj_top`` by
+``rtl/chk/sj_seq_contract_bind.sv``.
+
+``sj_lane_contract`` sits between the lane inputs (after ``sj_lane_feed``,
+so a tweak encryption counts) and the lane outputs. Its owner is the lane,
+so the sequencer's proof asserts it on the real ``sj_lane_ctl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``leaves_on_time``
+     - a lane output is valid exactly ``LaneLatency`` cycles after a valid
+       input, and at no other time
+   * - ``keeps_tag``
+     - the output carries the tag its input had
+
+``sj_piece_contract`` covers the finished pieces ``seq_cts_*``, which are
+also the egress inputs ``seq_eg_*``. Its shadow state keeps, per context,
+the byte place and the number of the next piece, whether a held block waits
+for its tail, and the pieces out against the credits back. It gives a
+receiving harness the place and number of each piece (``piece_place``,
+``piece_index``; a recombined block gets those of its held block) and the
+pieces outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``credit_bound``
+     - pieces out, including this cycle's, less credits returned before
+       this cycle on ``eg_seq_credit`` and ``cts_seq_credit``, never exceed
+       ``EgressDepth``
+   * - ``unknown_ctx_fails``
+     - a piece of a context at or above ``NumCtx`` is failed and is no
+       held block, tail or recombined block. Such pieces leave no mark in
+       the shadow state.
+   * - ``bytes_in_range``, ``one_kind``, ``hold_full``, ``tail_short``,
+       ``short_fails``
+     - 1 to 16 bytes, at most one of ``hold``, ``tail`` and ``recomb``,
+       held and recombined blocks are full, a tail is short, and any other
+       short piece is failed
+   * - ``fail_is_zero``
+     - a failed piece carries zeros
+   * - ``hold_not_last``
+     - neither a held block nor a recombined block carries ``chunk_last``
+   * - ``hold_once``, ``tail_after_hold``, ``hold_meets_tail``
+     - in each context's stream the piece after a held block is its tail,
+       and a tail follows a held block
+   * - ``recomb_after_tail``, ``nothing_before_recomb``
+     - after a tail the next piece of the direction is the recombined block
+       of the tail's context, and a recombined block comes only then
+   * - ``recomb_gap`` (one lane)
+     - the cycle after a recombined block is empty, for ``C_m``
+   * - ``lanes_fill``, ``one_ctx``, ``recomb_alone``, ``recomb_lane_zero``,
+       ``tail_ends_group`` (several lanes)
+     - lanes fill from lane 0 with one context a cycle, a recombined block
+       is alone on lane 0, and no piece follows a tail in its cycle
+   * - ``no_plaintext`` (write direction)
+     - the picked plaintext byte (``track_piece``, ``track_offset``,
+       ``track_plain``) never leaves in a piece that is neither a tail nor
+       failed. In a recombined block, offsets below the tail's byte count
+       belong to the tail, the others to the held block.
+
+A tail piece carries plaintext on purpose. It goes to the stealing unit,
+and egress drops it. ``no_plaintext`` needs a cipher model, so the bound
+instances tie ``track_valid`` low, and in simulation the top-level
+scoreboard covers the data.
+
+Results
+~~~~~~~
+
+Both directions prove without a bound by k-induction at depth 4 with
+``smtbmc yices``. The first attempts did not finish. ``abc pdr`` on the
+first harness, which followed a byte by its place, proved 14 of 26
+properties and timed out after 15 minutes, and a second ``abc pdr`` run on
+the piece-numbered harness was stopped after 6 minutes with 14 properties
+proved. Plain
+BMC (``abc bmc3``) needed 4 min 30 s for the first 17 steps. The helper
+assertions, proved with the rest, tie the pipeline to the shadow state,
+oldest piece first (the piece leaving, lane stages 1 and 0, stage 2, stage 1,
+the ingress skid):
+
+* credits held in the pipeline plus ``credit_q`` plus the pieces outstanding
+  equal ``EgressDepth``, and the pieces outstanding equal the credits the
+  harness still owes on both return paths
+* the pieces of the tracked context in the pipeline account for the
+  difference between its input and output counts, and the tracked piece, at
+  whatever place it sits, carries its byte count, flags and byte 0 (as the
+  block XOR the tweak beside it)
+* in every context, held blocks and tails along the pipeline alternate from
+  the contract's ``held_q`` to the harness's input state
+* a tail in flight implies ``wait_q``, no piece younger than it in the
+  lanes, and the side register on its context
+* the contract's ``due_q``, the open offer, the copied offer
+  (``recomb_pre_q``) and the recombined block in the lanes agree with what
+  the harness accepted
+* the planned lane request (``lane_valid_q``, ``lane0_req_q``) agrees with
+  stage 2 or the steal side, and the delay line follows the lane
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - ``enc_prove``
+     - k-induction, depth 4
+     - pass
+   * - ``dec_prove``
+     - k-induction, depth 4
+     - pass
+   * - ``enc_cover``, ``dec_cover``
+     - ``smtbmc yices``, depth 20
+     - every cover reached. A tracked byte leaves at step 7, a tail at step
+       8, a recombined block at step 13, and the hard case at step 14: a
+       held block ends its context's chunk, a chunk of another context
+       follows, the tail opens its context's next chunk, and the tail
+       (tracked, not failed) and then its recombined block leave.
+   * - ``enc_zero_control``
+     - ``smtbmc yices``, depth 16
+     - expected failure. With the key failure no longer zeroing its piece,
+       ``track_value_out`` fails at step 7.
+   * - ``enc_steal_control``
+     - ``smtbmc yices``, depth 16
+     - expected failure. With stage 2 issuing while a tail waits, the
+       helper ``wait_stops_issue`` fails at step 6.
+   * - ``enc_plain_control`` (not a default task)
+     - ``smtbmc yices``, depth 16
+     - expected failure. With a recombined block leaving with the waiting
+       tail's bytes, ``recomb_value_out`` fails at step 13. With the
+       harness's value checks taken out, ``no_plaintext`` of the contract
+       fails at step 14 instead.
+
+The six default tasks took 77 s together with two engines at a time, on
+the shared 8-core machine at a load average of about 20. The same tasks
+with the plaintext control took 8 min 42 s at a load average of 30, where
+the plaintext control alone needs about 3 minutes, because it must reach a
+recombined block.
+
+The bound checkers pass in the small build in these top-level tests:
+``roundtrip``, ``cts_roundtrip``, ``cts_interleave``, ``interleave``,
+``cts_key_contention``, ``cts_errors``, ``cts_tails``, ``errors``,
+``egress_stall``, ``short_units``, ``reset_mid_traffic`` and
+``zeroize_traffic``. A first version asserted that every piece names a
+context below ``NumCtx``, which the ``errors`` test showed to be wrong: a
+chunk for a context at or above ``NumCtx`` passes the data path as failed
+pieces under its own number, as the interface description says. The
+contract now allows that.
+
+Not covered
+~~~~~~~~~~~
+
+* Only one lane. The large build's several lanes (``Lanes`` above 1) are
+  covered by the contract checkers in simulation only.
+* Tweak values. Every tweak is zero, so a tweak paired with the wrong block
+  is not seen. The top-level tests compare ciphertext with OpenSSL.
+* The key check, namespace check and record failure paths are free, so the
+  proof shows that a piece which fails leaves as zeros with the fail bit,
+  but not that a piece fails when it must (for example on a closed slot).
+  The top-level tests and ``sj_xts_seq_chk`` cover those.
+* The tweak queue entry's context and unit are not checked against the
+  group, and no proof discharges the zero tweak or any property of the
+  tweak generator and the key manager.
+* The harness assumes the piece group, recombined block and credit rules
+  itself. Until the job switches to ``sj_group_contract``,
+  ``sj_recomb_contract`` and ``sj_credit_contract``, the composition rests
+  on these assumptions matching the guarantees in those checkers.
+* ``piece_place`` is not compared with the input place in the proof. It is
+  the running byte count of the output stream, and every output piece is
+  shown to keep its input's byte count, so it equals the input place.
+* The unit-level transfer properties (the ``track_*`` and ``recomb_*``
+  assertions and the helpers) stay in the harness. In simulation the
+  contract checkers and ``sj_xts_seq_chk`` run in their place.
+
+Stealing unit
+-------------
+
+The ``cts`` job proves ``sj_cts`` on its own, with the sequencer's finished
+pieces and the ready of the recombined block as free inputs. The unit parks
+each held block in the steal record of its context, and a tail of that
+context, possibly several chunks of other contexts later, reads it back. Two
+cycles after the tail the unit offers the recombined block (the tail's ``b``
+bytes, then the held block's last ``16 - b`` bytes) to the sequencer, and it
+keeps ``C_m`` (the held block's first ``b`` bytes with the tail's byte count,
+context and ``chunk_last``) until the recombined block comes back from the
+lane. The job checks the unit against the two contracts it drives, which are
+also bound as assertions into both directions of ``sj_top``.
+
+Contracts
+~~~~~~~~~
+
+Both checkers keep a shadow copy of every context's parked block, taken from
+the ``hold`` pieces on ``seq_cts_*``, so they take the finished pieces as
+inputs too. A hold on an earlier lane of the tail's own group belongs to that
+tail. A tail whose context has nothing parked, which only a reset leaves
+behind, makes a failed pair.
+
+``sj_recomb_contract`` covers ``cts_seq_recomb_*`` and ``cts_seq_credit``
+(``sj_cts`` to ``sj_xts_seq``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``recomb_after_tail``
+     - the offer is valid only after a tail and until its handshake, so each
+       tail is offered once
+   * - ``recomb_in_time``
+     - the offer is valid by the second cycle after its tail
+   * - ``recomb_block_joined``
+     - the block is the tail's first ``b`` bytes followed by bytes ``b`` to
+       15 of its context's parked block, or zero when the pair failed
+   * - ``recomb_fail_joined``
+     - the fail bit is set exactly when the parked block or the tail failed
+       or nothing was parked
+   * - ``recomb_held_while_stalled``
+     - an offer without ready stays valid and unchanged in the next cycle,
+       which the sequencer needs because it copies the offer before raising
+       ready
+   * - ``credit_after_hold``
+     - ``cts_seq_credit`` is high exactly in the cycle after a hold piece,
+       so one credit returns per parked block
+
+``sj_cm_contract`` covers ``cts_eg_valid`` and ``cts_eg_piece`` (``sj_cts``
+to ``sj_egress``). The two builds differ in timing, as described for the
+``C_m`` port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Build
+     - Meaning
+   * - ``cm_failed_is_zero``
+     - both
+     - a failed ``C_m`` carries zero data
+   * - ``cm_after_recomb``
+     - small
+     - ``cts_eg_valid`` is high exactly in the cycle after a recombined
+       piece on lane 0 while a pair is out, so every ``C_m`` leaves once
+       and in stealing order
+   * - ``cm_while_waiting``, ``cm_beside_recomb``
+     - large
+     - ``cts_eg_valid`` is high only while a pair is out, and always in the
+       cycle of its recombined piece
+   * - ``cm_fields``
+     - both
+     - context, byte count and ``chunk_last`` are those of the pair's tail
+   * - ``cm_fail_with_recomb``
+     - small
+     - the fail bit equals that of the recombined piece before it
+   * - ``cm_data``
+     - both
+     - unless ``C_m`` or (large build) its recombined piece is failed, the
+       data is the first ``b`` bytes of the parked block and zero above
+
+In the large build the unit never sets the fail bit of ``C_m`` itself.
+Egress adds the recombined piece's flag and zeroes the data, so a ``C_m``
+whose tail found nothing parked reaches egress unflagged only if the
+sequencer drops the fail bit of a failed offer.
+
+Helpers
+~~~~~~~
+
+For the induction the harness ties the unit's flops to the contracts' shadow
+state. The parked bits equal the shadow, the steal record's write buffer
+never holds more than one entry, and the newest record of every parked
+context (the buffer entry, else the RAM word) equals its shadow block and
+fail bit. Each stage of the one pair out is tied to the pair's age in the
+recombined-block checker: the read stage, the offer, the ``C_m`` register
+and its send flag, with the joined block and ``C_m`` data equal to what the
+checkers expect. The control tasks leave the helpers out, so that their bugs
+must show in a contract property.
+
+Results
+~~~~~~~
+
+The whole job took 45 s with two engines at a time on the shared machine.
+The times below are each task's elapsed time within that run, so they
+include waiting for an engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``prove``, one lane
+     - ``smtbmc yices``, k-induction depth 3
+     - pass, unbounded
+     - 38 s
+   * - ``prove_l2``, two lanes
+     - ``smtbmc yices``, k-induction depth 3
+     - pass, unbounded
+     - 44 s
+   * - ``cover``, ``cover_l2``
+     - ``smtbmc yices``, depth 24
+     - every cover reached, the hard case at step 7 (one lane) and step 6
+       (two lanes)
+     - 11 s and 13 s
+   * - ``control``
+     - ``smtbmc yices``, BMC depth 16
+     - the expected failure of ``recomb_fail_joined`` at step 5
+     - 39 s
+   * - ``control_early``
+     - ``smtbmc yices``, BMC depth 16
+     - the expected failure of ``recomb_fail_joined`` at step 3
+     - 38 s
+
+The hard case (``wait_across_chunk``) is a held block of one context that
+waits while a piece of another context ends its chunk, then a tail of the
+first context that ends a chunk of its own, and ``C_m`` leaving unfailed
+with that context after the recombined block's handshake.
+``wait_across_pair`` adds a whole stealing pair of another context, with its
+``C_m``, while the first block waits. ``failed_pair_out`` reaches a failed
+pair leaving, ``credit_back`` the credit of the waiting block, and at two
+lanes ``pair_in_one_group`` a held block and its tail in one group.
+
+The ``control`` task drops the held block's fail bit from the pair, and
+``control_early`` raises the offer in the cycle the tail is read, before the
+pair is joined. Both are sed edits of a copy of ``sj_cts``, checked with
+``grep -c``.
+
+A first attempt without helpers, with one byte of every block free, did
+not get far. ``abc pdr`` did not finish within 5 minutes, and plain BMC
+needed more than a minute for step 11, because the solver has to match
+128-bit words that reach the unit and the checkers through different
+records. With the helpers every induction step is short, and the data can
+stay free.
+
+In simulation both checkers passed, bound in both directions, in these
+top-level tests of the small and the large build: ``roundtrip``,
+``cts_roundtrip``, ``cts_interleave``, ``cts_errors``, ``cts_reset_held``,
+``cts_key_contention``, ``cts_units``, ``cts_tails``, ``cts_stall_release``,
+``cts_long_run``, ``interleave`` and ``reset_mid_traffic``, and in the small
+build also ``errors``, ``egress_stall``, ``soak_1`` and ``zeroize_traffic``.
+The unit testbenches ``cts`` (one lane, 64 contexts) and ``cts_l2`` (two
+lanes, 256 contexts) bind both checkers as well and pass with them.
+
+Not covered
+~~~~~~~~~~~
+
+The proof runs at ``NumCtx`` 4. The unit indexes its flops and its record by
+the low bits of the context, which the harness keeps below ``NumCtx``, so a
+larger table widens the same structure. Reset may be asserted in any cycle
+after the first. The data of the recombined piece that comes back from the
+lane is not checked here, because ``sj_cts`` never reads it, and whether the
+sequencer keeps a failed offer failed is its own property. The transfer
+property ``failed_pair_fails_cm`` stays in the harness and has no checker in
+simulation. Both contract checkers are bound as assertions in both
+directions of the top-level builds.
+
+Sequencer and stealing unit together
+------------------------------------
+
+The ``seq`` and ``cts`` jobs now rest on each other's contracts instead of
+on rules written into each harness. Each job asserts the checkers of the
+interfaces its unit drives and assumes, with ``Assume`` set, the checkers of
+the interfaces it receives. The same checker modules are bound as
+assertions into both directions of ``sj_top``, so a rule that one proof
+assumes is checked in the other proof and in every top-level test.
+
+The stealing unit needs two rules about the recombined piece that
+``sj_piece_contract`` cannot state, because that checker sees only the
+finished pieces and not the recombined-block offer. We wrote them as one
+more checker driven by the sequencer, ``sj_recomb_issue_contract``. It is
+bound in ``sj_top`` next to the other sequencer contracts.
+
+.. list-table:: ``sj_recomb_issue_contract`` (sequencer to ``sj_cts``)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``recomb_after_handshake``
+     - a recombined piece leaves only after the handshake of an offer
+       (``cts_seq_recomb_valid`` and ``seq_cts_recomb_ready``), and the
+       handshake is used up by that piece
+   * - ``one_handshake_per_recomb``
+     - no second handshake comes before the recombined piece of the first
+       has left, so there is exactly one recombined piece per handshake
+   * - ``recomb_fail_kept``
+     - a recombined piece is failed when the offer it was taken from was
+       failed
+
+The checker exposes ``recomb_taken`` (an offer taken, its piece still to
+leave) for a harness. ``recomb_fail_kept`` replaces the assertion of the
+same name in the sequencer harness.
+
+Sequencer proof
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Checker
+     - Role
+   * - lane inputs and outputs ``seq_lane_*``, ``lane_seq_*``
+     - ``sj_lane_contract``
+     - asserted
+   * - finished pieces ``seq_cts_*``
+     - ``sj_piece_contract``
+     - asserted
+   * - recombined pieces against the offer
+     - ``sj_recomb_issue_contract``
+     - asserted
+   * - recombined block ``cts_seq_recomb_*``, held-block credit
+       ``cts_seq_credit``
+     - ``sj_recomb_contract``
+     - assumed
+   * - piece groups ``ing_seq_*``
+     - ``sj_group_contract``
+     - assumed
+   * - egress credits ``eg_seq_credit``
+     - ``sj_credit_contract``
+     - assumed
+   * - ``C_m`` on ``cts_eg_*``
+     - ``sj_cm_contract``
+     - assumed
+
+``sj_recomb_contract`` is used as it is. It takes the finished pieces as
+inputs, which the harness has, and it is stronger than the old harness
+rules: the offer is the exact join for every context, not only the tracked
+one, it must come by the second cycle after its tail, and the credit comes
+exactly one cycle after a held block. The job also assumes
+``sj_group_contract`` and ``sj_credit_contract``.
+``sj_credit_contract`` owes the credit of a tail only once its ``C_m``
+reaches egress, so it needs ``cts_eg_valid``. The harness makes
+``cts_eg_valid`` and ``cts_eg_piece`` free inputs and assumes
+``sj_cm_contract`` on them, which in the one-lane build puts ``C_m``
+exactly in the cycle after the recombined piece.
+
+These assumptions of the harness are not part of any contract:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Why it is needed
+   * - an idle group carries no held block and no tail
+     - ``sj_group_contract`` does not state it, although the architecture
+       description says an idle chunk never sets either flag
+   * - no idle group of a context comes between its held block and the tail
+     - ``sj_group_contract`` leaves this open on purpose, because a bad
+       chunk of that context can arrive there. The sequencer passes an idle
+       group's piece on as a failed piece of its context, so it splits the
+       pair. Without this assumption the induction does not close.
+   * - the tracked piece's number does not wrap (count guard), and the
+       tracked context, number and byte are fixed from the start
+     - harness construction
+   * - reset in the first cycle only
+     - harness construction
+   * - tweak queue entries and record initialisations carry a zero tweak,
+       and a record initialisation names a context below ``NumCtx``
+     - no contract of the tweak generator exists
+   * - key responses, namespace state and the tweak lane slot are free
+     - none needed
+
+``sj_piece_contract`` lets a failed piece pass between a held block and its
+tail, which is what the sequencer does with an idle group there, and the
+top-level test ``bad_chunk_in_steal`` sends such a chunk in both
+directions. The ``cts`` job assumes the contract with such pieces allowed,
+so that case is proved for the stealing unit but not for the sequencer.
+
+New helper assertions tie the assumed checkers' shadow state to the
+harness for the induction: the open offer and the stalled offer, the
+held-block credit, the held flags of ``sj_recomb_contract`` and
+``sj_group_contract`` against those of ``sj_piece_contract`` and the
+harness, the tracked context's parked block, the expected join of the open
+offer, ``recomb_taken`` against the sequencer's copied offer and the
+recombined piece in the lane, and the ``C_m`` state of ``sj_cm_contract``
+against the open pair. The credit helper now counts the pieces outstanding
+as the held block credits owed, the egress credits owed by
+``sj_credit_contract``, and one for a tail whose ``C_m`` has not reached
+egress yet.
+
+Stealing unit proof
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Checker
+     - Role
+   * - recombined block and held-block credit
+     - ``sj_recomb_contract``
+     - asserted
+   * - ``C_m`` on ``cts_eg_*``
+     - ``sj_cm_contract``
+     - asserted
+   * - finished pieces ``seq_cts_*``
+     - ``sj_piece_contract``
+     - assumed
+   * - recombined pieces against the offer
+     - ``sj_recomb_issue_contract``
+     - assumed
+
+The harness no longer states any rule about the pieces. The only harness
+assumption left is reset in the first cycle. The egress credits
+``eg_seq_credit`` are a free input of the harness, so the credit bound of
+``sj_piece_contract`` never holds a piece back, and the tracked byte of
+that checker is tied off, as in the top-level binds.
+
+The assumed contract differs from the old harness rules in three ways. A
+piece of a context at or above ``NumCtx`` can now come, as a failed piece
+that is neither a held block, a tail nor a recombined block. The cycle after
+a recombined piece is empty at one lane (``recomb_gap``). A tail now always
+follows a held block of its context (``tail_after_hold``), so the proof no
+longer reaches a tail that finds nothing parked. The sequencer never sends
+one, and the unit's failed pair for that case is no longer exercised by any
+proof. The harness keeps its own
+pair state for the helpers and covers, and new helpers tie it to the shadow
+state of both assumed checkers.
+
+Results
+~~~~~~~
+
+Both jobs were run whole with their default tasks and two engines at a time
+on the shared machine, ``seq`` after the egress merge and ``cts`` after the
+ingress merge (the egress merge changed no file of the ``cts`` job). Times
+are each task's elapsed time within its run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``seq`` ``enc_prove``
+     - ``smtbmc yices``, k-induction depth 4
+     - pass, unbounded
+     - 35 s
+   * - ``seq`` ``dec_prove``
+     - ``smtbmc yices``, k-induction depth 4
+     - pass, unbounded
+     - 51 s
+   * - ``seq`` ``enc_cover``, ``dec_cover``
+     - ``smtbmc yices``, depth 20
+     - every cover reached, at the same steps as before (tracked piece 7,
+       tail 8, recombined block 13, hard case 14)
+     - 19 s and 32 s
+   * - ``seq`` ``enc_zero_control``
+     - ``smtbmc yices``, BMC depth 16
+     - expected failure of ``track_value_out`` at step 7
+     - 27 s
+   * - ``seq`` ``enc_steal_control``
+     - ``smtbmc yices``, BMC depth 16
+     - expected failure of ``wait_stops_issue`` at step 6
+     - 22 s
+   * - ``cts`` ``prove``, ``prove_l2``
+     - ``smtbmc yices``, k-induction depth 3
+     - pass, unbounded, at one and at two lanes
+     - 23 s and 17 s
+   * - ``cts`` ``cover``
+     - ``smtbmc yices``, depth 24
+     - every cover reached: ``credit_back`` at step 2, ``failed_pair_out``
+       6, ``wait_across_chunk`` 7, ``wait_across_pair`` 13
+     - 7 s
+   * - ``cts`` ``cover_l2``
+     - ``smtbmc yices``, depth 24
+     - every cover reached: ``credit_back`` at step 2, ``failed_pair_out``
+       and ``pair_in_one_group`` 4, ``wait_across_chunk`` 6,
+       ``wait_across_pair`` 10
+     - 9 s
+   * - ``cts`` ``control``
+     - ``smtbmc yices``, BMC depth 16
+     - expected failure of ``recomb_fail_joined`` at step 5
+     - 18 s
+   * - ``cts`` ``control_early``
+     - ``smtbmc yices``, BMC depth 16
+     - expected failure of ``recomb_fail_joined`` at step 4 (step 3
+       before, when a tail could come with nothing parked)
+     - 19 s
+
+The whole ``seq`` job took 52 s and the whole ``cts`` job 24 s. The
+non-default ``enc_plain_control`` task was not run.
+
+With ``sj_recomb_issue_contract`` bound beside the other contract checkers,
+after the egress merge, these top-level tests of the small build pass: ``roundtrip``, ``cts_roundtrip``, ``cts_interleave``,
+``cts_key_contention``, ``cts_errors``, ``errors`` and
+``reset_mid_traffic``. The large build was not run.
+
+Egress proof and the credit contract
+------------------------------------
+
+The ``egress`` job proves ``sj_egress`` at one lane on the short package
+(``EgressDepth`` 8, ``EgressHeaderDepth`` 4), with the real merge, egress
+buffer with its RAM ring, packer, output skid and header queue. It is an
+induction of depth one that we split into small tasks, because the solvers
+stall on the whole step in one query (see below).
+
+Harness and shadow
+~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/egress/sj_egress_fv.sv`` drives free sequencer pieces,
+C_m and headers under the input rules below, and follows one tracked byte
+with a nonzero value while every other byte of every piece is zero. Egress
+never branches on data, so one marked byte stands for any data. A held block
+or a tail from the sequencer is dropped by the merge and may carry anything.
+A recombined block counts as a full block that never ends its chunk, and C_m
+is a piece of its own.
+
+For the induction the harness keeps a shadow of every piece between the input
+and the packer's group stage. A shadow entry holds the piece's chunk number,
+its offset in the chunk, its place in the whole byte stream, its byte count
+and its fail and chunk-end flags. Beats in the output skid are followed by
+chunk number and offset from the port's own position. The helper assertions
+tie every storage location of the unit to that shadow: each live window
+entry, the RAM read in flight and each live RAM row hold the piece of the
+shadow slot they stand for, the group register holds the next piece, the
+packer's held bytes start at the current beat of the current chunk, the
+header queue holds the headers from the packer's chunk on, and each skid
+entry holds the beat at its place with its header's sideband. The tracked
+byte sits in exactly the location its place says.
+
+We check every helper slot by slot and location by location. Indexing by
+"the k-th oldest piece" makes the solver rotate the whole shadow through a
+pop, and in that form no solver finished the step in ten minutes.
+
+Tasks
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - What it shows
+   * - ``base``
+     - BMC from reset, 3 steps
+     - every helper and every port property holds after reset. A reset in
+       the middle of a run leads to the same state, because every register
+       that is not reset is free in the first state.
+   * - ``frame_*`` (16 tasks)
+     - one step from any state
+     - one group of frame helpers (positions, counts, headers, credits) holds
+       in the next state of any state that meets all frame helpers
+   * - ``data_*`` (8 tasks)
+     - one step from any state
+     - one group of data helpers (the tracked byte and the fail bits) holds in
+       the next state of any state that meets all helpers, with the frame
+       helpers assumed in the next state as well, which the frame tasks prove
+   * - ``ports``
+     - any single state
+     - every port property holds in any state that meets all helpers
+   * - ``cover``
+     - cover, 18 steps
+     - the hard case is reachable
+   * - ``control``
+     - BMC, 12 steps, expected to fail
+     - a copy of ``sj_egress`` that lets the second piece after reset into
+       the buffer ahead of the first fails the port properties
+
+Together the base, frame, data and port tasks are an unbounded proof of the
+port properties. The step tasks stay out of reset. A step into reset ends in
+the reset state that ``base`` starts from.
+
+Port properties
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``byte_in_place``
+     - the tracked byte leaves in its own chunk at its own offset, as its
+       value or, for a failed piece, as zero
+   * - ``failed_byte_flagged``
+     - the beat with a failed tracked byte has ``m_tuser_error`` set
+   * - ``byte_not_skipped``, ``byte_not_lost``
+     - the tracked chunk never passes the tracked byte, and never ends before
+       it
+   * - ``no_beat_before_pieces``
+     - the port never has sent more bytes than the pieces brought in
+   * - ``last_on_count``
+     - ``m_tlast`` comes on the beat that reaches the header's byte count
+   * - ``own_ctx``, ``own_bytes``, ``own_io_end``
+     - every beat of the tracked chunk carries its header's context, byte
+       count and ``io_end``
+   * - ``tail_zero``
+     - bytes past the chunk end in a last beat are zero
+   * - ``held_while_stalled``
+     - a beat held by ``m_tready`` low stays valid and unchanged
+   * - ``credits_back_when_drained``
+     - once every byte taken in has left, no credit is owed
+   * - ``credit_within_lanes``, ``credit_after_piece``
+     - from ``sj_credit_contract``, asserted
+
+Credit contract
+~~~~~~~~~~~~~~~
+
+``sj_credit_contract`` describes ``eg_seq_credit`` from ``sj_egress`` to
+``sj_xts_seq``. It counts the pieces egress keeps, as the merge does: a
+sequencer piece unless it is a held block or a tail, and C_m on lane 0 in the
+small build, or on the last lane beside a recombined block on lane 0 in the
+large build. Its output ``credit_owed`` is the number of those pieces whose
+credit has not come back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``credit_within_lanes``
+     - at most ``Lanes`` credits in a cycle
+   * - ``credit_after_piece``
+     - the credits of a cycle never exceed the pieces kept in earlier cycles
+       and not yet credited
+
+The egress proof asserts it. ``rtl/chk/sj_egress_contract_bind.sv`` binds it
+into both directions of ``sj_top``. It passed in the small top-level tests
+``roundtrip``, ``cts_roundtrip``, ``interleave``, ``cts_interleave``,
+``egress_stall``, ``cts_key_contention``, ``errors``, ``cts_errors``,
+``short_units`` and ``reset_mid_traffic``, and in the large build's
+``roundtrip``, ``cts_roundtrip``, ``interleave``, ``cts_interleave``,
+``egress_stall`` and ``cts_key_contention``.
+
+Input rules
+~~~~~~~~~~~
+
+The harness still writes its input rules as assumptions. The table gives the
+contract each one comes from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Source
+   * - a header has a nonzero byte count
+     - ``sj_eg_hdr_contract`` (``eg_hdr_nonzero``)
+   * - C_m never meets a kept sequencer piece in the small build
+     - ``sj_cm_contract`` (``cm_after_recomb``) with ``sj_piece_contract``
+       (``recomb_gap``)
+   * - a piece has 1 to 16 bytes
+     - ``sj_piece_contract`` (``bytes_in_range``), and for C_m
+       ``sj_cm_contract`` (``cm_fields``)
+   * - a piece arrives only while its chunk's header has been taken, carries
+       that header's context, and the pieces of a chunk add up to the
+       header's byte count with ``chunk_last`` on the last one
+     - no single contract. It ties the planner's headers to the sequencer's
+       and the stealing unit's pieces and must come from the composition.
+   * - at most ``EgressDepth`` kept pieces owe a credit, counting the one
+       arriving
+     - ``sj_piece_contract`` (``credit_bound``) bounds the sequencer's own
+       pieces less both credit returns. C_m is not a sequencer piece, so the
+       bound holds for egress only together with the stealing unit's credit
+       rule.
+   * - every byte but the tracked one is zero
+     - harness technique, not a contract
+
+Results
+~~~~~~~
+
+All tasks ran with ``smtbmc bitwuzla``, two at a time, as ``formal/run.sh``
+runs them. The whole job took 4 min 35 s of wall time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+   * - ``base``
+     - pass, 3 steps from reset
+   * - ``frame_*``, 16 tasks
+     - pass, each in 5 to 50 s
+   * - ``data_*``, 8 tasks
+     - pass. ``data_window`` and ``data_ram`` are the slowest, at about 3 and
+       4 minutes when run alone.
+   * - ``ports``
+     - pass
+   * - ``cover``
+     - every cover reached. The hard case (``hard_case_out``) is a tracked
+       C_m that went to the RAM because the window was full, leaving in the
+       third chunk after chunks of contexts A and B, with the C_m's own
+       context A. It is reached at step 16.
+   * - ``control``
+     - fails as expected at step 7 (``byte_not_lost``, ``last_on_count``)
+
+Before the split we tried ``abc pdr`` on the harness without helpers (no
+result after 10 minutes, frame 9) and k-induction with all helpers in one
+query (yices, boolector and bitwuzla did not finish the step within 2 to 10
+minutes). BMC is no way out here. It reached only 9 to 10 steps in a few minutes, because
+the solver has to relate byte sums across every frame.
+
+Not covered
+~~~~~~~~~~~
+
+The proof runs at one lane only. The large build's two-lane merge, with C_m
+on the last lane, is not proved. The depths are those of the short package,
+and the helpers let pointers wrap at their width, so they need power-of-two
+depths (the package's 80 pieces and 16 headers are not proved). The
+unit-level transfer properties stay in the harness. In simulation they are
+checked by ``sj_egress_order_chk`` and ``sj_egress_chk``.
+
+Bounds and sizes
+~~~~~~~~~~~~~~~~
+
+The ``egress`` job runs on the short package, like the other unit jobs, and
+needs no bound. Its helpers locate every piece in the window, the RAM read in
+flight and the RAM ring, and every beat in the output skid, so the RAM path
+and the wrap of the RAM ring are inside the proof. The buffer is proved on
+its own as well, by ``egress_buf`` at depths 6 to 48. The package depths of
+80 pieces and 16 headers are proved by neither job. The ``ingress`` job
+needs no bound, because its helper assertions locate every beat in the
+64-entry buffer.
 
 Properties
 ----------
@@ -222,27 +1783,6 @@ The checkers pass in every top-level test of the small build. The unit
 tests of egress, ingress, the record buffer, the jump and the context table
 pass with them too, when the checker files are added to their ``files.f``
 lists, which do not name them yet.
-
-The egress and ingress environments keep the contracts of the internal
-interfaces in the microarchitecture description: a piece arrives only after its chunk's header, its
-bytes add up to the header's count, the sequencer never has more than
-``EgressDepth`` pieces outstanding, and the repacker pops at most the two
-beats its window shows.
-
-Bounds and sizes
-----------------
-
-``EgressDepth``, ``EgressHeaderDepth`` and ``ChunkBufBeats`` are package
-constants, so the ``egress`` job runs at the real depths. It has no helper
-assertions for the packer yet and is bounded at 10 cycles from reset, which
-covers several chunks with short, failed and full pieces and output
-backpressure. A piece that takes the buffer's RAM path all the way to the
-output needs more than 14 cycles and is not reached. The buffer itself,
-including its RAM path and the wrap of the RAM ring, is proved without a
-bound by ``egress_buf``, at depth 48 as well as at small depths (the
-package depth is 80), and the header queue is an ``sj_fifo``. The
-``ingress`` job needs no bound, because its helper assertions locate every
-beat in the 64-entry buffer.
 
 Top level
 ---------
@@ -415,10 +1955,8 @@ or 29 for one to four minutes each time before we stopped it. With encrypt
 traffic only, both unit sizes at 32 bytes and every chunk and I/O a multiple
 of 16 bytes, step 29 took about 5 minutes and step 30 was still open after 4
 more. So the bound of about 55 cycles is out of reach for plain BMC on this
-model, and the proof has to become unbounded, with helper assertions in the
-planner, sequencer, stealing unit and egress that tie their state to the
-harness's shadow state as the ``ingress`` job does, or has to be split at
-the sequencer's interfaces.
+model. The unit jobs and their contracts (see Composition) take the proof
+apart at the interfaces instead, and neither order task is a default task.
 
 The control task ``order_control`` runs ``order`` on a copy of the egress
 unit that swaps the first two bytes of every beat. It is not a default
