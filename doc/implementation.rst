@@ -153,14 +153,14 @@ side on the shared machine, with layouts running beside them.
      - Macros
      - Yosys run time
    * - small
-     - +319
+     - +292
      - ``enc_in_tuser_bytes`` into the encrypt ingress, 12 levels
-     - +485 (tweak generator flop into round 1 of the encrypt lane, 27 levels)
+     - +484 (tweak generator flop into round 1 of the encrypt lane, 27 levels)
      - 0
-     - 516,121
-     - 81,341
+     - 515,546
+     - 81,318
      - 51
-     - 18 min
+     - 30 min
    * - large
      - +195
      - ``dec_in_tuser_bytes`` into the decrypt ingress, 14 levels
@@ -961,8 +961,8 @@ changed byte of the wrapped key (load result 2), of the expected ciphertext
 or of the expected plaintext, which was tried on the RTL.
 
 The test passed on the RTL and on the small netlist of the latest ``make
-synth`` run (516,121 cells and 51 macros in its cell report), in the same
-number of cycles (``PASS sj_top_gate (1400 checks, 1145 cycles)``). The
+synth`` run (515,546 cells and 51 macros in its cell report), in the same
+number of cycles (``PASS sj_top_gate (1405 checks, 1149 cycles)``). The
 whole of ``make gate`` took 11 minutes on the shared machine, with
 layouts and synthesis running beside it. The table gives the figures of an
 earlier run on an older netlist, which show where the time and memory go.
