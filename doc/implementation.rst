@@ -137,8 +137,8 @@ module (its own cells, without the modules kept below it), and
 and from a flop or macro.
 
 Both builds of the present RTL meet 1739 ps with every path, port paths
-included, and leave no memory over 4,096 bits. The two runs went side by
-side on the shared machine, with layouts running beside them.
+included, and leave no memory over 4,096 bits. The two runs went one after
+the other on the shared machine, with layouts running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -164,15 +164,17 @@ side on the shared machine, with layouts running beside them.
    * - large
      - +195
      - ``dec_in_tuser_bytes`` into the decrypt ingress, 14 levels
-     - +300 (key manager flop to a key RAM's write address, 12 levels)
+     - +389 (key manager flop to a key RAM's write address, 11 levels)
      - 0
-     - 1,133,590
-     - 174,083
+     - 1,132,979
+     - 174,063
      - 97
-     - 44 min
+     - 61 min
 
 The small run's netlist is the one of the netlist test below. The next
-table gives each kept instance of both runs with its own cells (without the
+table comes from the runs before the key manager started its unwrap engine
+from a flop, and was not redone for the runs above. It gives each kept
+instance with its own cells (without the
 modules kept below it) and the worst setup slack of the paths that end in
 it, in picoseconds. "From flop" counts only paths that start at a flop or a
 macro, and "worst" also counts paths from input ports. ``g_dir[0]`` is the
