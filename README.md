@@ -100,7 +100,7 @@ with any data, or by a reset.
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +292 ps, TNS 0, 515,546 cells, 81,318 um2, 51 macros | +195 ps, TNS 0, 1,132,979 cells, 174,063 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
-| words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand and not in `make test`, on the RTL before the key manager's registered load start | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
+| words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand on the present RTL and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 646 of 648 lines (99.7%), 926 of 926 branches, with 10 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
@@ -221,8 +221,7 @@ a hang. What stands in the way:
   a chunk's last beat its last 16 bytes, is checked.
 - The key-clearing scan runs in `make test` on the small build only
   (`top-small_public-key_clear`). On the large build it passed when run by
-  hand on the RTL before the key manager started its unwrap engine from a
-  flop, and was not run again since (`make build/top_large_public/Vtb`, then
+  hand on the present RTL (`make build/top_large_public/Vtb`, then
   `+test=key_clear`, 5,989 checks).
   That model takes about 18 CPU minutes to build, so CI leaves it out.
 - A mid-unit start whose first chunk follows its descriptor at once holds
