@@ -102,12 +102,15 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # the repair after clock tree synthesis ourselves with a higher cap. The
 # ingress unit also gets a 15 ps hold margin, because routing took 6.8 ps
 # (small) and 4.6 ps (large) of hold from its carry RAM write data at the
-# fast corner.
+# fast corner. The small sequencer lost 15.6 ps the same way on its tweak
+# record write data, so it gets 20 ps.
 SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_large = 40
+SJ_HOLD_BUFFERS_sj_xts_seq_small = 40
 SJ_HOLD_MARGIN_sj_ingress_small = 15
 SJ_HOLD_MARGIN_sj_ingress_large = 15
+SJ_HOLD_MARGIN_sj_xts_seq_small = 20
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
