@@ -103,7 +103,9 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # ingress unit also gets a 15 ps hold margin, because routing took 6.8 ps
 # (small) and 4.6 ps (large) of hold from its carry RAM write data at the
 # fast corner. The small sequencer lost 15.6 ps the same way on its tweak
-# record write data, so it gets 20 ps.
+# record write data, so it gets 20 ps. The small tweak generator and context
+# unit ended their hold repair at 0.0 ps on a RAM macro's write data, which
+# routing would take, so they get 15 ps as well.
 SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_large = 40
@@ -111,6 +113,8 @@ SJ_HOLD_BUFFERS_sj_xts_seq_small = 40
 SJ_HOLD_MARGIN_sj_ingress_small = 15
 SJ_HOLD_MARGIN_sj_ingress_large = 15
 SJ_HOLD_MARGIN_sj_xts_seq_small = 20
+SJ_HOLD_MARGIN_sj_tweak_gen_small = 15
+SJ_HOLD_MARGIN_sj_ctx_small = 15
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
@@ -126,5 +130,11 @@ endif
 # budget, so repair aims for a 50 ps setup margin there.
 SJ_CTS_ARGS_sj_keymgr_small = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 SJ_SETUP_MARGIN_sj_keymgr_small = 50
+
+# The tweak generator's jump tweak leaves the first-tweak queue's head
+# register and had only 1.7 ps of setup after global routing, so its repair
+# aims for 30 ps.
+SJ_SETUP_MARGIN_sj_tweak_gen_small = 30
+
 export CTS_ARGS ?= $(SJ_CTS_ARGS_$(SJ_UNIT)_$(SJ_BUILD))
 export SETUP_SLACK_MARGIN ?= $(or $(SJ_SETUP_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),0)
