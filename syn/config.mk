@@ -105,7 +105,8 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # fast corner. The small sequencer lost 15.6 ps the same way on its tweak
 # record write data, so it gets 20 ps. The small tweak generator and context
 # unit ended their hold repair at 0.0 ps on a RAM macro's write data, which
-# routing would take, so they get 15 ps as well.
+# routing would take, so they get 15 ps as well. The key manager's key port
+# RAM write data was already 2.4 ps short at BC after global routing.
 SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_large = 40
@@ -115,6 +116,7 @@ SJ_HOLD_MARGIN_sj_ingress_large = 15
 SJ_HOLD_MARGIN_sj_xts_seq_small = 20
 SJ_HOLD_MARGIN_sj_tweak_gen_small = 15
 SJ_HOLD_MARGIN_sj_ctx_small = 15
+SJ_HOLD_MARGIN_sj_keymgr_small = 15
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
