@@ -507,23 +507,38 @@ except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
 at 45% their detailed routes had not converged.
 
-Three units have timing repair settings of their own, all in
-``syn/config.mk``. The tweak generator and the ingress unit take wide
-inputs straight into flops or into a RAM's write port. Once the unit's own
-clock tree adds its insertion delay, each such bit needs a chain of hold
-buffers against the 100 ps minimum input delay, and the resizer stops at a
-fifth of the instance count, which the tweak generator exceeds. For
-these units the flow's own repair after clock tree synthesis is skipped and
-``syn/cts_repair.tcl`` runs the same repair with a cap of 40%. The ingress
-unit also repairs hold to a 15 ps margin, because detailed routing later
-takes a few picoseconds of hold from its carry RAM's write data. The key
-manager's clock tree is built without dummy loads, because one was placed
-on a macro clock pin in a channel between macros at the die edge, where no
-legal site was in reach, and its repair aims for a 50 ps setup margin
-because its key outputs came out of the tree only 20 ps inside their
-budget.
+Five units have timing repair settings of their own, all in
+``syn/config.mk``. The tweak generator, the ingress unit and the small
+sequencer take wide inputs straight into flops or into a RAM's write port.
+Once the unit's own clock tree adds its insertion delay, each such bit
+needs a chain of hold buffers against the 100 ps minimum input delay, and
+the resizer stops at a fifth of the instance count, which the tweak
+generator exceeds. For these units the flow's own repair after clock tree
+synthesis is skipped and ``syn/cts_repair.tcl`` runs the same repair with
+a cap of 40%.
 
-Each run below used two cores of a machine shared with the other layouts,
+The last hold repair ends at global routing, and detailed routing then
+takes a few picoseconds of hold from the write data of the RAM and
+register-file macros, whose models ask for a long hold time. A write data
+bit that leaves the repair at 0 ps therefore fails at the fast corner once
+routed (6.8 ps in the small ingress unit, 15.6 ps in the decrypt
+sequencer). The ingress unit, the small tweak generator and the small
+context unit repair hold to a 15 ps margin, and the small sequencer, which
+lost the most, to 20 ps. The egress and stealing units pass without a
+margin, but with only 1.8 and 1.3 ps of hold at the fast corner, so they
+should get one when their logic next changes. The margin costs setup
+slack on the same paths, for example the encrypt sequencer's worst setup
+slack after global routing fell from +127.9 to +13.0 ps.
+
+The tweak generator's repair also aims for a 30 ps setup margin, because
+its jump tweak leaves the first-tweak queue's head register and reached
+the output budget with only 1.7 ps to spare. The key manager's clock tree
+is built without dummy loads, because one was placed on a macro clock pin
+in a channel between macros at the die edge, where no legal site was in
+reach, and its repair aims for a 50 ps setup margin because its key
+outputs came out of the tree only 20 ps inside their budget.
+
+Each run below used two or three cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry
 on the present RTL, or on RTL whose logic has not changed since. The
 slacks are the worst of all paths at that corner, including the recovery
@@ -654,66 +669,76 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 0
      - 0
      - pass (a)
-   * - ``sj_ingress@large``
-     - 22,598 and 9 macros
-     - 5,063
-     - 145.9
-     - 57.3
-     - 312.4
-     - -4.6
-     - 0
-     - 0
-     - fail (b)
-   * - ``sj_keymgr@small``
-     - 27,033 (synthesis)
-     - 
-     - +42.6 after global route
-     - 0 violations after global route
-     - 
-     - 
-     - 
-     - 
-     - not routed (e)
    * - ``sj_ingress@small``
-     - 13,962 and 5 macros
-     - 2,915
-     - 128.2
-     - 33.2
-     - 287.2
-     - -6.8
+     - 14,598 and 5 macros
+     - 2,962
+     - 129.2
+     - 57.2
+     - 286.4
+     - 7.5
      - 0
      - 0
-     - fail (b)
+     - pass (b)
+   * - ``sj_ingress@large``
+     - 23,545 and 9 macros
+     - 5,132
+     - 74.8
+     - 74.2
+     - 313.9
+     - 11.3
+     - 0
+     - 0
+     - pass (b)
+   * - ``sj_xts_seq:dec@small``
+     - 37,285 and 3 macros
+     - 6,002
+     - 86.3
+     - 74.8
+     - 525.5
+     - 16.3
+     - 0
+     - 0
+     - pass (c)
    * - ``sj_xts_seq:enc@small``
      - 29,080 (synthesis)
      - 
-     - +127.9 after global route
-     - 9 violations after global route
+     - +13.0 after global route
      - 
      - 
+     - +19.9 after global route
      - 
      - 
      - not routed (c)
-   * - ``sj_xts_seq:dec@small``
-     - 35,189 and 3 macros
-     - 5,849
-     - 165.3
-     - 56.9
-     - 526.0
-     - -15.6
-     - 0
-     - 0
-     - fail (c)
    * - ``sj_tweak_gen@small``
-     - 35,134 and 3 macros (synthesis)
+     - 35,134 (synthesis)
      - 
-     - +1.7 after global route
-     - 0 violations after global route
+     - +24.5 after global route
      - 
      - 
+     - +14.9 after global route
      - 
      - 
      - not routed (d)
+   * - ``sj_ctx@small``
+     - 29,063 (synthesis)
+     - 
+     - +6.8 after global route
+     - 
+     - 
+     - +20.9 after global route
+     - 
+     - 
+     - not routed (f)
+   * - ``sj_keymgr@small``
+     - 27,533 (synthesis)
+     - 
+     - +41.3 after global route
+     - 
+     - 
+     - +11.2 after global route
+     - 
+     - 
+     - not routed (e)
 
 (a) Run on RTL from before the S-boxes started sharing
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
@@ -721,57 +746,70 @@ before and after, and the round modules have not changed otherwise. Round 1
 of both lanes was laid out again on the present RTL and gave exactly the
 figures of its earlier run.
 
-(b) Both builds of the ingress unit miss hold at the fast corner on the
-write data of the repacker's carry RAM (by 6.8 ps small, 4.6 ps large),
-whose model asks for a long hold time. Detailed routing takes this slack
-after the last hold repair, which ends at global route. A small-build run
-with hold repaired to a 25 ps margin ran the resizer out of buffers in the
-clock tree step (2,542 hold buffers, 12.3 ps missing). Both builds now
-repair hold to a 15 ps margin with the higher buffer cap described above.
-A small-build run with these settings was stopped in detailed routing to
-free memory for CI, and the large build has not been run with them.
+(b) Without a hold margin both builds of the ingress unit missed hold at
+the fast corner on the write data of the repacker's carry RAM, by 6.8 ps
+(small) and 4.6 ps (large). A small-build run with a 25 ps margin ran the
+resizer out of buffers in the clock tree step (2,542 hold buffers,
+12.3 ps missing). With a 15 ps margin and the 40% cap, the clock tree step
+inserted 2,640 hold buffers in the small build and 4,030 in the large one
+and met the margin in both. After routing, the worst hold at BC is still
+on the carry RAM's write port, with 7.5 ps on its write data (small) and
+11.3 ps on its write enable (large). The hold buffers cost the large build setup
+slack (+74.8 ps at WC, against +145.9 ps without them). Both netlists pass
+the gate-level reset check.
 
-(c) Both directions of the sequencer now plan their key read and lane
-request a cycle ahead and send them from flops, so the key read's slot and
-the lane request no longer leave through the stage-2 and stealing logic. In
-a run to the clock tree step, the decrypt direction's worst setup slack was
-+105.9 ps and the encrypt direction's +130.9 ps, against -188.4 and -57.7
-ps before. After global routing the decrypt direction has +140.3 ps and no
-hold violation, and the encrypt direction +127.9 ps with 9 hold violations
-left by the repair. The decrypt direction's route finished with no DRC
-violation and no unrouted net, and setup passes with +165.3 ps at WC, but
-hold misses at BC by 15.6 ps on the write data of the tweak record's
-register-file macro, the same kind of miss as the ingress unit's carry RAM
-(b). Its netlist passes the gate-level reset check. The encrypt direction's
-detailed route was in its second pass when this set ended.
+(c) Both directions of the sequencer plan their key read and lane request
+a cycle ahead and send them from flops. Without a margin, the decrypt
+direction's route missed hold at BC by 15.6 ps on the write data of the
+tweak record's register-file macro (35,189 cells and 3 macros, setup
++165.3 ps at WC). With a 20 ps margin the clock tree step met the margin
+in both directions (8,068 hold buffers for decrypt, 7,857 for encrypt), and
+after global routing neither has a hold violation. The buffers took setup
+slack, so after global routing the decrypt direction has +99.8 ps and the
+encrypt direction +13.0 ps, against +140.3 and +127.9 ps before. The
+decrypt direction's route now passes, and its worst hold at BC is still on
+the tweak record's write data, with 16.3 ps. Its netlist passes the
+gate-level reset check. The encrypt direction was not routed, because no
+route slot was free in time.
 
-(d) The tweak generator now keeps its waiting results in a small RAM
-instead of a 28-stage shift line, and each queue keeps its head in a
-register. This brought it from 42,380 to 35,134 cells and from 10,062 to
-7,459 flops. Its inputs that go straight into flops still need hold
-buffers. With the 40% cap the clock tree step inserted 9,138 of them and
-closed hold, and after global routing the worst setup slack is +1.7 ps with
-no hold violation. Its detailed route was not started in this set for lack
-of memory.
+(d) The tweak generator keeps its waiting results in a small RAM and each
+queue keeps its head in a register (35,134 cells, 7,459 flops). Its inputs
+that go straight into flops need hold buffers, and without a margin its
+hold repair ended at 0.1 ps on the result RAM's write data and its setup at
++1.7 ps on the jump tweak output (``twk_jump_tweak``), both after global
+routing. With a 15 ps hold margin and a 30 ps setup target, the clock tree
+step inserted 10,666 hold buffers and met the hold margin, and after
+global routing setup has +24.5 ps and hold +14.9 ps. The unit was not
+routed, because no route slot was free in time.
 
-(e) The zeroize slot no longer reaches the key RAMs' write data, because
-the row write and the engine clear now come from flops only. With no dummy
-loads in its clock tree, every cell was placed, and after global routing
-the worst setup slack is +42.6 ps with no hold violation (4,671 hold
-buffers). Its detailed route ended the router's first pass with 12,230
-violations open at 10.7 GB of memory, and was stopped in the second pass to
-make room for the sequencer.
+(e) The key manager was laid out from the RTL in which it starts a load
+from a flop (27,533 cells and 12 macros), first with the settings of that
+RTL, which give it no hold margin. After global routing setup has +61.7 ps, but hold at
+BC is already 2.4 ps short on the write data of the tweak key port's RAM
+(``u_port_twk``), launched from the unwrap shift flops. The unit now
+repairs hold to a 15 ps margin. With it, on the same RTL, the clock tree
+step inserted 6,362 hold buffers (5,014 before) and met the margin, and
+after global routing setup has +41.3 ps and hold +11.2 ps at BC, on the
+write data of the decrypt key port's RAM. Neither run was routed.
 
-Not finished in this set: the large ``sj_egress`` (ended twice by the
-kernel's out-of-memory killer at 30% of the router's first pass with three
-other routes beside it, and stopped a third time at 40% of its second pass,
-at 7.9 GB, to make room for the sequencer), ``sj_ctx@small`` (ended by the
-out-of-memory killer at 10% of the first pass, 5.6 GB) and the large
-``sj_regs`` (ended the same way at 8.8 GB). Not run: the large ``sj_ctx``,
-stopped in its floorplan to save memory. The detailed routes of these units
-need 5 to 11 GB each on a 23 GB machine, so at most two can run at once
-beside CI. In an earlier set the large ``sj_ctx`` met setup after global
-routing but its route was ended the same way at 13.2 GB.
+(f) Without a margin, the context unit's hold repair ended at 0.0 ps on
+the write data of a planner record RAM (``u_plan_rec``), which routing
+would take. With a 15 ps margin the clock tree step inserted 3,657 hold
+buffers (2,864 before) and met it, and after global routing setup has
++6.8 ps, on a path into ``u_intake.below_low_cmp_q``, and hold +20.9 ps.
+It was not routed, because no route slot was free in time.
+
+The figures after global routing come from the flow's own estimate of the
+wires. A detailed route needed 5 to 11 GB (ingress 5.2 GB small
+and 7.6 GB large, the decrypt sequencer 10.8 GB), so we ran at most two
+at once beside the other work on the machine, and each took 1.5 to 2 hours
+of wall time there. The large ``sj_egress``, ``sj_ctx`` and ``sj_regs``
+have no run on the present RTL. Their earlier routes were ended by the
+kernel's out-of-memory killer (the large ``sj_egress`` twice, at 30% of the
+router's first pass with three other routes beside it, and the large
+``sj_regs`` at 8.8 GB) or stopped to make room (the large ``sj_egress`` at
+7.9 GB in its second pass, the large ``sj_ctx`` at 13.2 GB). Their
+utilization and density settings are those above.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 440 ps in these units,
