@@ -522,8 +522,8 @@ takes a few picoseconds of hold from the write data of the RAM and
 register-file macros, whose models ask for a long hold time. A write data
 bit that leaves the repair at 0 ps therefore fails at the fast corner once
 routed (6.8 ps in the small ingress unit, 15.6 ps in the decrypt
-sequencer). The ingress unit, the small tweak generator and the small
-context unit repair hold to a 15 ps margin, and the small sequencer, which
+sequencer). The ingress unit and the small tweak generator, context unit
+and key manager repair hold to a 15 ps margin, and the small sequencer, which
 lost the most, to 20 ps. The egress and stealing units pass without a
 margin, but with only 1.8 and 1.3 ps of hold at the fast corner, so they
 should get one when their logic next changes. The margin costs setup
