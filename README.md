@@ -107,7 +107,7 @@ with any data, or by a reset.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress. Bounded: planner at 8 cycles, repacker at 6. The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 11 of 21 entries pass on RTL unchanged in logic since their runs (`sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_ingress` fails hold by 6.8 ps (small) and 4.6 ps (large) and `sj_xts_seq:dec` (small, fixed in the RTL) by 15.6 ps, each at BC on a register-file macro's write data; `sj_xts_seq:enc`, `sj_tweak_gen` and `sj_keymgr` small were fixed in the RTL and pass global routing with positive setup slack, but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` and the small `sj_ctx` have no finished run on the present RTL (memory) | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 14 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc`, `sj_tweak_gen`, `sj_ctx` and `sj_keymgr` small pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` have no finished run on the present RTL | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 35.9 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 3,796 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -125,51 +125,37 @@ a hang. What stands in the way:
 
 - The planner and repacker proofs are bounded, and the composition of the
   unit proofs has gaps (see the known issues).
-- `make pnr` has not passed for its default list. The ingress unit and the
-  decrypt sequencer miss hold by a few picoseconds on a RAM's write data,
-  and the encrypt sequencer, the tweak generator and the key manager, now
-  fixed in the RTL, and four other entries have no finished detailed route
-  on the present RTL (see the known issues).
+- `make pnr` has not passed for its default list. Four small-build entries
+  pass global routing but have no finished detailed route, and three large
+  entries have no finished run on the present RTL (see the known issues).
 
 ## Known issues
 
 - `make pnr` has not passed for its default list of 21 entries. On RTL
-  whose logic has not changed since their runs, 11 entries pass sign-off:
-  `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs` and `sj_tweak_jump` (small),
-  and rounds 1, 2 and 14 of both AES lanes (three of the rounds ran before
-  the S-boxes shared their inverter, proved equivalent). `doc/implementation.rst`
-  lists every run with its figures.
-- `sj_ingress` misses hold at the fast corner on the write data of the
-  repacker's carry RAM after detailed routing, by 6.8 ps in the small build
-  and 4.6 ps in the large one (the large build's first finished run, which
-  otherwise passes: 22,598 cells and 9 macros, setup +145.9 ps WC). Both
-  builds now repair hold to a 15 ps margin with a higher hold buffer cap.
-  Neither has a finished run with that setting: the small one was stopped in
-  detailed routing to free memory for CI. The decrypt sequencer misses the
-  same way (below), and the passing egress and stealing units have only 1.8
-  and 1.3 ps of hold at BC, so every unit with register-file macros probably
-  needs that margin.
-- The sequencer (both directions), the tweak generator and the key manager
-  failed their earlier layouts and were fixed in the RTL: the sequencer
-  plans its key read and lane request a cycle ahead and sends them from
-  flops, the tweak generator keeps its waiting results in a small RAM
-  (35,134 cells, under the 40,000-cell limit it was over), and the key
-  manager's zeroize no longer reaches the key RAMs' write data. All four
-  entries now pass the clock tree step and global routing with positive
-  setup slack (the tweak generator by only 1.7 ps). The decrypt sequencer's
-  route finished with setup met (+165.3 ps at WC) but misses hold at BC by
-  15.6 ps on the write data of its tweak record's register-file macro. The
-  encrypt sequencer was still routing when this set ended, with 9 hold
-  violations left after global routing, the key manager's route was stopped
-  in the router's second pass with 12,230 violations open at 10.7 GB, and
-  the tweak generator's was not started.
-- The detailed routes need 5 to 11 GB each on a 23 GB machine, so at most
-  two can run at once beside CI. The large `sj_egress`, `sj_ctx` and
-  `sj_regs` and the small `sj_ctx` have no finished run on the present RTL:
-  the out-of-memory killer ended the large `sj_egress` (twice), `sj_regs`
-  and the small `sj_ctx` in detailed routing, a third large `sj_egress` run
-  and the large `sj_ctx` were stopped to make room, and an earlier large
-  `sj_ctx` route was ended at 13.2 GB.
+  whose logic has not changed since their runs, 14 entries pass sign-off:
+  `sj_ingress` (both builds), `sj_xts_seq:dec`, `sj_egress`, `sj_cts`,
+  `sj_scope`, `sj_regs` and `sj_tweak_jump` (small), and rounds 1, 2 and 14
+  of both AES lanes (three of the rounds ran before the S-boxes shared their
+  inverter, proved equivalent). `doc/implementation.rst` lists every run
+  with its figures.
+- The hold misses of the ingress unit and the decrypt sequencer on their
+  register-file macros' write data are closed by a hold repair margin of 15
+  ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
+  margin costs setup: the large ingress unit went from +145.9 to +74.8 ps at
+  WC. The small key manager, tweak generator and context unit now get a 15
+  ps margin too, and the encrypt sequencer 20 ps.
+- `sj_xts_seq:enc`, `sj_tweak_gen`, `sj_ctx` and `sj_keymgr` (small) pass
+  global routing with those margins (setup +13.0, +24.5, +6.8 and +41.3 ps,
+  hold +19.9, +14.9, +20.9 and +11.2 ps, the flow's own estimates) but have
+  no finished detailed route. The encrypt sequencer's +13.0 ps (it was
+  +127.9 ps before its margin) may not survive routing. The key manager ran
+  on its present RTL, with the registered load start.
+- The detailed routes need 5 to 11 GB each on a 23 GB machine and 1.2 to
+  1.7 hours each on two or three cores, so at most two can run at once
+  beside the other work. The large `sj_egress`, `sj_ctx` and `sj_regs` have
+  no finished run on the present RTL: earlier runs were ended by the
+  out-of-memory killer or stopped to make room, and none was started in the
+  last set.
 - The head select flop of each tweak generator queue has no reset, because
   the reset flop is too slow for its path to the ports. It loads in every
   cycle, also during reset, and the push that fills an empty queue sets it,
