@@ -154,9 +154,10 @@ Jobs
 ----
 
 Every job ran with two engines at a time. The wall time is that of the
-whole job, with all its tasks including the cover and control tasks, as
-``make formal`` printed it in the ``.ci/run`` given in the README, on two
-cores.
+whole job, with all its default tasks including the cover and control
+tasks, as ``make formal`` printed it in the ``.ci/run`` given in the README,
+on two cores. The whole ``make formal`` took 15 min 37 s there. The times of
+the tasks that are not default come from earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -170,44 +171,44 @@ cores.
      - ``sj_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - k-induction, depth 4
      - pass, unbounded
-     - @fifo@
+     - 1 s
    * - ``head_fifo``
      - ``sj_head_fifo``, 2 bits wide, depths 1, 3, 4 and 16
      - ``abc pdr``
      - pass, unbounded
-     - @head_fifo@
+     - 3 s
    * - ``skid``
      - ``sj_skid``, 2 bits wide
      - ``abc pdr``
      - pass, unbounded
-     - @skid@
+     - 1 s
    * - ``ready_skid``
      - ``sj_ready_skid``, 2 bits wide
      - ``abc pdr``
      - pass, unbounded
-     - @ready_skid@
+     - under 1 s
    * - ``rec_wbuf``
      - ``sj_rec_wbuf``, ``NumCtx`` 4, 4 bits wide, 2 and 3 entries
      - ``abc pdr``
      - pass, unbounded
-     - @rec_wbuf@
+     - 1 s
    * - ``jump``
      - ``sj_tweak_jump``
      - ``abc pdr``
      - pass, unbounded
-     - @jump@
+     - 30 s
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
      - k-induction, depth 4
      - pass, unbounded
-     - @egress_buf@
+     - 38 s
    * - ``ingress``
      - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, wired as in
        ``sj_ingress``, package constants, repacker pops free
      - k-induction, depth 3
      - pass, unbounded, with the header and window contracts asserted
-     - @ingress@
+     - 46 s
    * - ``planner``
      - ``sj_planner`` of the write direction, ``NumCtx`` 4, short package,
        plan records written by the harness
@@ -215,14 +216,14 @@ cores.
      - pass, bounded at 8 cycles from reset. The cover reaches a tail in a
        chunk of its own after another context's chunk at step 13, and the
        control copy fails at step 9.
-     - @planner@
+     - 16 s
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package
      - ``abc bmc3``
      - pass, bounded at 6 cycles from reset. The cover reaches a carried
        byte completed after another context's chunk at step 5, and the
        control copy fails at step 3.
-     - @repack@
+     - 1 min 49 s
    * - ``seq``
      - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
        ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
@@ -230,26 +231,26 @@ cores.
      - k-induction, depth 4
      - pass, unbounded, both directions. The cover reaches the interleaved
        stealing pair at step 14, and both control copies fail.
-     - @seq@
+     - 44 s
    * - ``cts``
      - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
      - k-induction, depth 3
      - pass, unbounded, at one and two lanes. The cover reaches a tail in a
        chunk of its own after another context's chunk at step 7, and both
        control copies fail.
-     - @cts@
+     - 18 s
    * - ``egress``
      - ``sj_egress``, one lane, short package (8 pieces, 4 headers)
      - ``smtbmc bitwuzla``, induction of depth one split into 26 tasks
      - pass, unbounded. The cover reaches a ``C_m`` through the RAM path
        after interleaved chunks at step 16, and the control copy fails.
-     - @egress@
+     - 3 min 11 s
    * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
      - ``abc pdr``, and ``smtbmc yices`` for the cover
      - pass, unbounded. The cover reaches a finished zeroize at step 41.
-     - @top@
+     - 7 min 19 s
    * - ``top``, ``order`` (not a default task)
      - as for ``zeroize``, with the short pipeline and the preset namespace
        table of the order tasks

@@ -758,11 +758,9 @@ their reasons: state-case default arms that no encoding reaches, an
 elaboration-time function of the scope resolver, and
 the cover point of a full tweak queue.
 
-In the last ``.ci/run`` on a clean clone, 107 tests passed (16 unit, 91
-top-level), with 646 of 648 lines (99.7%) and 926 of 926 branches (100%)
-over ``rtl/``, 10 points waived, and 139 of the 140 cover properties hit
-with the full tweak queue waived. The run also reported the waiver of the
-alpha table's default arm as stale, because that line is now hit, and the
-waiver was removed afterwards. The two lines left are
-in ``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
+In the last ``.ci/run`` on a clean clone, 109 tests passed (16 unit, 93
+top-level), with 647 of 649 lines (99.7%) and 928 of 928 branches (100%)
+over ``rtl/``, 11 points waived, and 139 of the 140 cover properties hit
+with the full tweak queue waived. The two lines left are in
+``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
 large build) were measured on an earlier RTL and are not repeated here.

@@ -102,7 +102,7 @@ with any data, or by a reset.
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +292 ps, TNS 0, 515,546 cells, 81,318 um2, 51 macros | +195 ps, TNS 0, 1,132,979 cells, 174,063 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand on the present RTL and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 646 of 648 lines (99.7%), 926 of 926 branches, with 10 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 647 of 649 lines (99.7%), 928 of 928 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress. Bounded: planner at 8 cycles, repacker at 6. The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
