@@ -108,7 +108,7 @@ with any data, or by a reset.
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 14 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc`, `sj_tweak_gen`, `sj_ctx` and `sj_keymgr` small pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` have no finished run on the present RTL | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 35.9 minutes on two cores (`taskset -c 0,1`, layouts and synthesis running on the other six), 3,796 s of CPU time (user and system), formal included | | `.ci/run` under `/usr/bin/time` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.5 minutes on two cores (`taskset -c 0,1`, layouts and other builds running on the other six), 6,643 s of CPU time (user and system), formal included (15.6 minutes of it) | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
