@@ -408,7 +408,7 @@ throughput tests, every stealing test, the command tests, the reset tests
 ``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
 ``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
 ``key_commands_meet`` passed on the large build when run by hand on the
-RTL before the key manager's registered load start (47,240 checks). It is
+present RTL (47,241 checks, on the model with every signal public). It is
 left out of ``make test`` because it takes about 8 minutes there without
 coverage, close to the 10-minute limit of a test in the coverage run.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
