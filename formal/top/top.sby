@@ -31,7 +31,7 @@ order_control: smtbmc yices
 # The order tasks run with a two-stage lane and short queues, so that a
 # stealing pair reaches egress in fewer cycles. Every unit is sized from the
 # package, so the edit reaches the lanes' delay lines as well.
-order_model: !sed -e 's/LaneLatency = 28;/LaneLatency = 2;/' -e 's/EgressDepth = 80;/EgressDepth = 8;/' -e 's/ChunkBufBeats = 64;/ChunkBufBeats = 8;/' -e 's/EgressHeaderDepth = 16;/EgressHeaderDepth = 4;/' -e 's/TweakQueueDepth = 8;/TweakQueueDepth = 4;/' -e 's/FirstTweakDepth = 4;/FirstTweakDepth = 2;/' -e 's/IoBytesW = 32;/IoBytesW = 14;/' rtl/sj_pkg.sv > sj_pkg_fv.sv
+order_model: !sed -f common/sj_pkg_short.sed rtl/sj_pkg.sv > sj_pkg_fv.sv
 order_model: !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' -e 'IoBytesW = 14;' sj_pkg_fv.sv)" = 7
 zeroize_model: read_slang -G CheckOrder=0 -y rtl/common -y rtl/aes -y rtl/ctx -y rtl/egress -y rtl/ingress -y rtl/keymgr -y rtl/scope -y rtl/seq -y rtl/cts -y rtl/tweak --top sj_top_fv rtl/sj_pkg.sv rtl/aes/sj_aes_pkg.sv top/sj_fv_pkg.sv top/sj_aes_lane.sv top/sj_regs.sv top/sj_keymgr_unwrap.sv rtl/sj_top.sv top/sj_top_fv.sv
 # The control task swaps the first two bytes of every egress beat in a copy of
@@ -50,3 +50,4 @@ opt -fast
 [files]
 rtl
 top formal/top
+common formal/common
