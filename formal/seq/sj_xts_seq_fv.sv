@@ -292,13 +292,12 @@ module sj_xts_seq_fv
       .group_tracked     ()
   );
 
-  // Beyond the contract, an idle group carries no held block or tail and
-  // never comes between a held block and its tail. The sequencer passes an
-  // idle group's piece on as a failed piece of its context, which would split
-  // the pair. The count guard keeps the tracked piece's number from wrapping.
+  // Beyond the contract, an idle group never comes between a held block and
+  // its tail. The sequencer passes an idle group's piece on as a failed piece
+  // of its context, which would split the pair. The count guard keeps the
+  // tracked piece's number from wrapping.
   always_comb begin
     if (ing_seq_valid && ing_seq_lane_valid[0]) begin
-      assume (!ing_seq_group.idle || !(piece_hold || piece_tail));
       assume (!ing_seq_group.idle || !group_known || !in_held_q[group_index]);
       assume (!group_in_track_ctx || (in_count_q != '1));
     end

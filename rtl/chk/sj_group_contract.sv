@@ -155,6 +155,19 @@ module sj_group_contract
     end
   end
 
+  // Idle groups
+  logic idle_ok;
+
+  always_comb begin
+    idle_ok = 1'b1;
+    for (int i = 0; i < Lanes; i++) begin
+      if (ing_seq_group.idle && ing_seq_lane_valid[i]
+          && (ing_seq_piece[i].hold || ing_seq_piece[i].tail)) begin
+        idle_ok = 1'b0;
+      end
+    end
+  end
+
   // Properties
   `SJ_CONTRACT(group_held_while_stalled, !stalled_q || held)
   `SJ_CONTRACT(group_ctx_in_range, !ing_seq_valid || group_tracked || ing_seq_group.idle)
@@ -163,5 +176,6 @@ module sj_group_contract
   `SJ_CONTRACT(group_hold_meets_tail, !ing_seq_valid || pairs_ok)
   `SJ_CONTRACT(group_chunk_framing, !ing_seq_valid || chunk_ok)
   `SJ_CONTRACT(group_out_last_once, !ing_seq_valid || out_ok)
+  `SJ_CONTRACT(group_idle_no_pair, !ing_seq_valid || idle_ok)
 
 endmodule
