@@ -29,11 +29,11 @@ controls: smtbmc yices
 # offer in the cycle the tail is read, before the pair is joined.
 control: !sed -e 's/assign join_fail = !read_found_q || held.fail || read_fail_q;/assign join_fail = !read_found_q || read_fail_q;/' sj_cts.sv > sj_cts_bug.sv
 control: !test "$(grep -c 'assign join_fail = !read_found_q || read_fail_q;' sj_cts_bug.sv)" = 1
-one_lane: read_slang -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
-two_lanes: read_slang -G Lanes=2 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+one_lane: read_slang -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_parked_shadow.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+two_lanes: read_slang -G Lanes=2 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_parked_shadow.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
 control_early: !sed -e 's/end else if (read_q) begin/end else if (tail_fire) begin/' sj_cts.sv > sj_cts_bug.sv
 control_early: !test "$(grep -c 'end else if (tail_fire) begin' sj_cts_bug.sv)" = 1
-controls: read_slang -G Helpers=0 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts_bug.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
+controls: read_slang -G Helpers=0 -I . --top sj_cts_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_rec_wbuf.sv sj_cts_bug.sv sj_piece_contract.sv sj_recomb_issue_contract.sv sj_parked_shadow.sv sj_recomb_contract.sv sj_cm_contract.sv sj_cts_fv.sv
 prep -top sj_cts_fv
 memory_map
 opt -fast
@@ -47,6 +47,7 @@ rtl/cts/sj_cts.sv
 rtl/chk/sj_contract.svh
 rtl/chk/sj_piece_contract.sv
 rtl/chk/sj_recomb_issue_contract.sv
+rtl/chk/sj_parked_shadow.sv
 rtl/chk/sj_recomb_contract.sv
 rtl/chk/sj_cm_contract.sv
 formal/cts/sj_cts_fv.sv

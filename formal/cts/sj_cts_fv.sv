@@ -230,9 +230,9 @@ module sj_cts_fv
           && dut.u_steal_rec.entry_index_q[0] == IndexW'(index)) begin
         newest[index] = dut.u_steal_rec.entry_data_q[0];
       end
-      record_ok[index] = !u_recomb_contract.held_valid_q[index]
-          || newest[index] == {u_recomb_contract.held_data_q[index],
-                               u_recomb_contract.held_fail_q[index]};
+      record_ok[index] = !u_recomb_contract.u_parked.held_valid_q[index]
+          || newest[index] == {u_recomb_contract.u_parked.held_data_q[index],
+                               u_recomb_contract.u_parked.held_fail_q[index]};
     end
     age = u_recomb_contract.age_q;
     read_stage = recomb_waiting && age == 2'd1;
@@ -245,13 +245,15 @@ module sj_cts_fv
     always_comb begin
       if (rst_n) begin
         // Parked blocks and the steal record
-        assert (dut.held_q == u_recomb_contract.held_valid_q);
-        assert (parked_q == u_recomb_contract.held_valid_q);
-        assert (u_cm_contract.held_valid_q == u_recomb_contract.held_valid_q);
+        assert (dut.held_q == u_recomb_contract.u_parked.held_valid_q);
+        assert (parked_q == u_recomb_contract.u_parked.held_valid_q);
+        assert (u_cm_contract.u_parked.held_valid_q == u_recomb_contract.u_parked.held_valid_q);
         for (int index = 0; index < NumCtx; index++) begin
-          if (u_recomb_contract.held_valid_q[index]) begin
-            assert (u_cm_contract.held_data_q[index] == u_recomb_contract.held_data_q[index]
-              && u_cm_contract.held_fail_q[index] == u_recomb_contract.held_fail_q[index]);
+          if (u_recomb_contract.u_parked.held_valid_q[index]) begin
+            assert (u_cm_contract.u_parked.held_data_q[index]
+                == u_recomb_contract.u_parked.held_data_q[index]
+                && u_cm_contract.u_parked.held_fail_q[index]
+                == u_recomb_contract.u_parked.held_fail_q[index]);
           end
         end
         assert (record_ok == '1);

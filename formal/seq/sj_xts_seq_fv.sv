@@ -801,11 +801,11 @@ module sj_xts_seq_fv
           || (offer_prev_block_q == {u_recomb_contract.stalled_fail_q,
                                      u_recomb_contract.stalled_block_q})));
       hold_credit_contract : assert (hold_credit_q == CountW'(u_recomb_contract.hold_prev_q));
-      held_contract : assert (u_recomb_contract.held_valid_q == u_piece_contract.held_q);
+      held_contract : assert (u_recomb_contract.u_parked.held_valid_q == u_piece_contract.held_q);
       if (u_piece_contract.held_q[IndexW'(track_ctx)]) begin
         held_track_contract :
-        assert ((u_recomb_contract.held_data_q[IndexW'(track_ctx)] == held_data_q)
-            && (u_recomb_contract.held_fail_q[IndexW'(track_ctx)] == held_fail_q));
+        assert ((u_recomb_contract.u_parked.held_data_q[IndexW'(track_ctx)] == held_data_q)
+            && (u_recomb_contract.u_parked.held_fail_q[IndexW'(track_ctx)] == held_fail_q));
       end
       if (offer_due_q) begin
         offer_fail_contract : assert (!tail_fail_q || u_recomb_contract.expect_fail_q);

@@ -2,11 +2,9 @@
 module sj_cm_contract
   import sj_pkg::*;
 #(
-    parameter  bit Assume = 1'b0,
-    parameter  int Lanes  = 1,
-    parameter  int NumCtx = 64,
-    localparam int IndexW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
-    localparam int LaneW  = (Lanes > 1) ? $clog2(Lanes) : 1
+    parameter bit Assume = 1'b0,
+    parameter int Lanes  = 1,
+    parameter int NumCtx = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,106 +22,39 @@ module sj_cm_contract
 
   localparam int Bytes = BlockW / 8;
 
-  // Held block, tail and recombined block of this cycle
-  logic hold_seen;
-  logic [LaneW-1:0] hold_lane;
-  logic [IndexW-1:0] hold_index;
-  logic [BlockW-1:0] hold_data;
-  logic hold_fail;
+  // Tail and recombined block of this cycle, and the tail's parked block
   logic tail_seen;
-  logic [LaneW-1:0] tail_lane;
-  logic [IndexW-1:0] tail_index;
-  logic [CtxW-1:0] tail_ctx;
-  logic [PieceBytesW-1:0] tail_bytes;
-  logic tail_fail;
-  logic tail_chunk_last;
-  logic recomb_seen;
-
-  always_comb begin
-    hold_seen = 1'b0;
-    hold_lane = '0;
-    hold_index = '0;
-    hold_data = '0;
-    hold_fail = 1'b0;
-    tail_seen = 1'b0;
-    tail_lane = '0;
-    tail_index = '0;
-    tail_ctx = '0;
-    tail_bytes = '0;
-    tail_fail = 1'b0;
-    tail_chunk_last = 1'b0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (seq_cts_valid[lane] && seq_cts_piece[lane].hold) begin
-        hold_seen  = 1'b1;
-        hold_lane  = LaneW'(lane);
-        hold_index = seq_cts_piece[lane].ctx[IndexW-1:0];
-        hold_data  = seq_cts_piece[lane].data;
-        hold_fail  = seq_cts_piece[lane].fail;
-      end
-      if (seq_cts_valid[lane] && seq_cts_piece[lane].tail) begin
-        tail_seen = 1'b1;
-        tail_lane = LaneW'(lane);
-        tail_index = seq_cts_piece[lane].ctx[IndexW-1:0];
-        tail_ctx = seq_cts_piece[lane].ctx;
-        tail_bytes = seq_cts_piece[lane].bytes;
-        tail_fail = seq_cts_piece[lane].fail;
-        tail_chunk_last = seq_cts_piece[lane].chunk_last;
-      end
-    end
-    recomb_seen = seq_cts_valid[0] && seq_cts_piece[0].recomb;
-  end
-
-  // Parked held blocks in stream order. A hold on an earlier lane of the
-  // tail's own group belongs to that tail.
-  logic [NumCtx-1:0] held_valid_q;
-  logic [NumCtx-1:0][BlockW-1:0] held_data_q;
-  logic [NumCtx-1:0] held_fail_q;
-  logic hold_before_tail;
-  logic hold_after_tail;
-
-  assign hold_before_tail = hold_seen && tail_seen && (hold_index == tail_index)
-      && (hold_lane < tail_lane);
-  assign hold_after_tail = hold_seen && !hold_before_tail;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_valid_q <= '0;
-    end else begin
-      if (tail_seen) begin
-        held_valid_q[tail_index] <= 1'b0;
-      end
-      if (hold_after_tail) begin
-        held_valid_q[hold_index] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hold_after_tail) begin
-      held_data_q[hold_index] <= hold_data;
-      held_fail_q[hold_index] <= hold_fail;
-    end
-  end
-
-  // Expected C_m of this cycle's tail
+  seq_piece_t tail_piece;
   logic found;
   logic [BlockW-1:0] found_data;
   logic found_fail;
+  logic recomb_seen;
+
+  sj_parked_shadow #(
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_parked (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_cts_valid(seq_cts_valid),
+      .seq_cts_piece(seq_cts_piece),
+      .hold_seen    (),
+      .tail_seen    (tail_seen),
+      .tail_piece   (tail_piece),
+      .found        (found),
+      .found_data   (found_data),
+      .found_fail   (found_fail)
+  );
+
+  assign recomb_seen = seq_cts_valid[0] && seq_cts_piece[0].recomb;
+
+  // Expected C_m of this cycle's tail
   logic [BlockW-1:0] front;
 
   always_comb begin
-    found = held_valid_q[tail_index];
-    found_data = held_data_q[tail_index];
-    found_fail = held_fail_q[tail_index];
-    if (hold_before_tail) begin
-      found = 1'b1;
-      found_data = hold_data;
-      found_fail = hold_fail;
-    end
-
     front = '0;
     for (int index = 0; index < Bytes; index++) begin
-      if (PieceBytesW'(index) < tail_bytes) begin
+      if (PieceBytesW'(index) < tail_piece.bytes) begin
         front[8*index+:8] = found_data[8*index+:8];
       end
     end
@@ -160,10 +91,10 @@ module sj_cm_contract
   always_ff @(posedge clk) begin
     if (tail_seen) begin
       expect_data_q       <= front;
-      expect_bytes_q      <= tail_bytes;
-      expect_ctx_q        <= tail_ctx;
-      expect_chunk_last_q <= tail_chunk_last;
-      expect_fail_q       <= !found || found_fail || tail_fail;
+      expect_bytes_q      <= tail_piece.bytes;
+      expect_ctx_q        <= tail_piece.ctx;
+      expect_chunk_last_q <= tail_piece.chunk_last;
+      expect_fail_q       <= !found || found_fail || tail_piece.fail;
       expect_found_q      <= found;
     end
     due_fail_q <= seq_cts_piece[0].fail;

@@ -5,6 +5,7 @@ rtl/cts/sj_cts.sv
 rtl/egress/sj_egress_merge.sv
 +incdir+rtl/chk
 rtl/chk/sj_cts_chk.sv
+rtl/chk/sj_parked_shadow.sv
 rtl/chk/sj_recomb_contract.sv
 rtl/chk/sj_cm_contract.sv
 rtl/chk/sj_rec_wbuf_chk.sv
