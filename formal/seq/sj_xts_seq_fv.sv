@@ -292,14 +292,10 @@ module sj_xts_seq_fv
       .group_tracked     ()
   );
 
-  // Beyond the contract, an idle group never comes between a held block and
-  // its tail. The sequencer passes an idle group's piece on as a failed piece
-  // of its context, which would split the pair. The count guard keeps the
-  // tracked piece's number from wrapping.
+  // The count guard keeps the tracked piece's number from wrapping
   always_comb begin
-    if (ing_seq_valid && ing_seq_lane_valid[0]) begin
-      assume (!ing_seq_group.idle || !group_known || !in_held_q[group_index]);
-      assume (!group_in_track_ctx || (in_count_q != '1));
+    if (ing_seq_valid && group_in_track_ctx) begin
+      assume (in_count_q != '1);
     end
   end
 
@@ -308,7 +304,7 @@ module sj_xts_seq_fv
       in_held_q  <= '0;
       in_count_q <= '0;
     end else if (group_fire) begin
-      if (ing_seq_lane_valid[0] && group_known) begin
+      if (ing_seq_lane_valid[0] && group_known && !ing_seq_group.idle) begin
         in_held_q[group_index] <= piece_hold;
       end
       if (group_in_track_ctx) begin
@@ -545,6 +541,25 @@ module sj_xts_seq_fv
     end
   end
 
+  // A failed piece of an idle group leaves between a held block and its
+  // tail, and the pair's recombined block still leaves unfailed
+  logic split_q;
+  logic [CtxW-1:0] split_ctx_q;
+  logic split_out;
+
+  assign split_out = out_valid && out.fail && !out.hold && !out.tail && !out.recomb
+      && (int'(out.ctx) < NumCtx) && u_piece_contract.held_q[IndexW'(out.ctx)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q     <= 1'b0;
+      split_ctx_q <= '0;
+    end else if (!split_q && split_out) begin
+      split_q     <= 1'b1;
+      split_ctx_q <= out.ctx;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       cover_piece_out : cover (out_has_track && !out.fail);
@@ -556,6 +571,8 @@ module sj_xts_seq_fv
       cover_hard :
       cover ((hard_step_q == 3'd4) && out_valid && out.recomb && !out.fail
           && (out.ctx == hard_ctx_q));
+      cover_split_pair :
+      cover (split_q && out_valid && out.recomb && !out.fail && (out.ctx == split_ctx_q));
     end
   end
 
@@ -574,6 +591,7 @@ module sj_xts_seq_fv
     logic                   fail;
     logic                   chunk_last;
     logic [PieceBytesW-1:0] bytes;
+    logic                   between;
   } spot_t;
 
   logic [LaneLatency-1:0] lane_valid;
@@ -604,6 +622,7 @@ module sj_xts_seq_fv
       spot[LaneLatency-1-stage].fail = lane_tag[stage].fail;
       spot[LaneLatency-1-stage].chunk_last = lane_tag[stage].chunk_last;
       spot[LaneLatency-1-stage].bytes = lane_tag[stage].bytes;
+      spot[LaneLatency-1-stage].between = lane_tag[stage].fail;
     end
     spot[LaneLatency].valid = dut.s2_valid_q && dut.s2_q.lane_valid[0];
     spot[LaneLatency].ctx = dut.s2_q.ctx;
@@ -613,6 +632,7 @@ module sj_xts_seq_fv
     spot[LaneLatency].fail = dut.s2_q.lane[0].fail;
     spot[LaneLatency].chunk_last = dut.s2_q.lane[0].chunk_last;
     spot[LaneLatency].bytes = dut.s2_q.lane[0].bytes;
+    spot[LaneLatency].between = dut.s2_q.idle;
     spot[LaneLatency+1].valid = dut.s1_valid_q && dut.s1_q.lane_valid[0];
     spot[LaneLatency+1].ctx = dut.s1_q.group.ctx;
     spot[LaneLatency+1].recomb = 1'b0;
@@ -622,6 +642,7 @@ module sj_xts_seq_fv
     spot[LaneLatency+1].fail = 1'b1;
     spot[LaneLatency+1].chunk_last = dut.s1_q.piece[0].out_last;
     spot[LaneLatency+1].bytes = dut.s1_q.piece[0].bytes;
+    spot[LaneLatency+1].between = dut.s1_q.group.idle;
     spot[LaneLatency+2].valid = skid_valid;
     spot[LaneLatency+2].ctx = skid_group.ctx;
     spot[LaneLatency+2].recomb = 1'b0;
@@ -630,6 +651,7 @@ module sj_xts_seq_fv
     spot[LaneLatency+2].fail = 1'b1;
     spot[LaneLatency+2].chunk_last = skid_piece.out_last;
     spot[LaneLatency+2].bytes = skid_piece.bytes;
+    spot[LaneLatency+2].between = skid_group.idle;
     spot[LaneLatency+3].valid = out_valid;
     spot[LaneLatency+3].ctx = out.ctx;
     spot[LaneLatency+3].recomb = out.recomb;
@@ -638,6 +660,7 @@ module sj_xts_seq_fv
     spot[LaneLatency+3].fail = out.fail;
     spot[LaneLatency+3].chunk_last = out.chunk_last;
     spot[LaneLatency+3].bytes = out.bytes;
+    spot[LaneLatency+3].between = out.fail;
 
     inflight = 0;
     track_inflight = 0;
@@ -677,8 +700,12 @@ module sj_xts_seq_fv
           int at;
           at = (order == 0) ? LaneLatency + 3 : order - 1;
           if (spot[at].valid && !spot[at].recomb && (spot[at].ctx == CtxW'(index))) begin
-            assert (spot[at].tail == held);
-            held = spot[at].hold;
+            if (held) begin
+              assert (spot[at].tail || (spot[at].between && !spot[at].hold));
+            end else begin
+              assert (!spot[at].tail);
+            end
+            held = spot[at].hold || (held && !spot[at].tail);
           end
         end
         assert (in_held_q[index] == held);
@@ -942,6 +969,19 @@ module sj_xts_seq_fv
         s2_unknown_idle :
         assert (dut.s2_q.idle && (!dut.s2_q.lane_valid[0]
             || (dut.s2_q.lane[0].fail && !dut.s2_q.lane[0].hold && !dut.s2_q.lane[0].tail)));
+      end
+      if (dut.u_beat_skid.held_valid_q && skid_group.idle) begin
+        skid_idle_no_pair :
+        assert (!(dut.u_beat_skid.held_data_q[PieceW] && (skid_piece.hold || skid_piece.tail)));
+      end
+      if (dut.s1_valid_q && dut.s1_q.group.idle) begin
+        s1_idle_no_pair :
+        assert (!(dut.s1_q.lane_valid[0] && (dut.s1_q.piece[0].hold || dut.s1_q.piece[0].tail)));
+      end
+      if (dut.s2_valid_q && dut.s2_q.idle) begin
+        s2_idle_fails :
+        assert (!dut.s2_q.lane_valid[0]
+            || (dut.s2_q.lane[0].fail && !dut.s2_q.lane[0].hold && !dut.s2_q.lane[0].tail));
       end
       stage_tail :
       assert (!dut.s2_valid_q
