@@ -229,16 +229,18 @@ the tasks that are not default come from earlier runs.
        ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
        ``NumCtx`` 4, ``NumNs`` 2, short package, both directions
      - k-induction, depth 4
-     - pass, unbounded, both directions. The cover reaches the interleaved
-       stealing pair at step 14, and both control copies fail.
-     - 44 s
+     - pass, unbounded, both directions, with idle groups free between a
+       held block and its tail. The cover reaches the interleaved stealing
+       pair and an idle group's piece inside a pair at step 14, and both
+       control copies fail.
+     - 2 min 5 s (shared machine, not a CI run)
    * - ``cts``
      - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
      - k-induction, depth 3
      - pass, unbounded, at one and two lanes. The cover reaches a tail in a
        chunk of its own after another context's chunk at step 7, and both
        control copies fail.
-     - 18 s
+     - 60 s (shared machine, not a CI run)
    * - ``egress``
      - ``sj_egress``, one lane, short package (8 pieces, 4 headers)
      - ``smtbmc bitwuzla``, induction of depth one split into 26 tasks
@@ -993,7 +995,9 @@ the ingress skid):
   whatever place it sits, carries its byte count, flags and byte 0 (as the
   block XOR the tweak beside it)
 * in every context, held blocks and tails along the pipeline alternate from
-  the contract's ``held_q`` to the harness's input state
+  the contract's ``held_q`` to the harness's input state, and only a piece of
+  an idle group stands between a held block and its tail (failed from stage
+  2 on, and never a held block or a tail itself)
 * a tail in flight implies ``wait_q``, no piece younger than it in the
   lanes, and the side register on its context
 * the contract's ``due_q``, the open offer, the copied offer
@@ -1066,10 +1070,6 @@ Not covered
 * The tweak queue entry's context and unit are not checked against the
   group, and no proof discharges the zero tweak or any property of the
   tweak generator and the key manager.
-* The harness assumes the piece group, recombined block and credit rules
-  itself. Until the job switches to ``sj_group_contract``,
-  ``sj_recomb_contract`` and ``sj_credit_contract``, the composition rests
-  on these assumptions matching the guarantees in those checkers.
 * ``piece_place`` is not compared with the input place in the proof. It is
   the running byte count of the output stream, and every output piece is
   shown to keep its input's byte count, so it equals the input place.
@@ -1096,7 +1096,11 @@ Contracts
 
 Both checkers keep a shadow copy of every context's parked block, taken from
 the ``hold`` pieces on ``seq_cts_*``, so they take the finished pieces as
-inputs too. A hold on an earlier lane of the tail's own group belongs to that
+inputs too. The copy is one checker-side module, ``sj_parked_shadow``, which
+each contract instantiates as ``u_parked``. It picks the held block and the
+tail out of a cycle's pieces, keeps the parked flag, block and fail bit of
+every context, and returns the parked block that belongs to this cycle's
+tail. A hold on an earlier lane of the tail's own group belongs to that
 tail. A tail whose context has nothing parked, which only a reset leaves
 behind, makes a failed pair.
 
@@ -1169,13 +1173,13 @@ Helpers
 ~~~~~~~
 
 For the induction the harness ties the unit's flops to the contracts' shadow
-state. The parked bits equal the shadow, the steal record's write buffer
-never holds more than one entry, and the newest record of every parked
-context (the buffer entry, else the RAM word) equals its shadow block and
-fail bit. Each stage of the one pair out is tied to the pair's age in the
-recombined-block checker: the read stage, the offer, the ``C_m`` register
-and its send flag, with the joined block and ``C_m`` data equal to what the
-checkers expect. The control tasks leave the helpers out, so that their bugs
+state. The parked bits equal the shadow, the shadows of the two contracts
+agree, the steal record's write buffer never holds more than one entry, and
+the newest record of every parked context (the buffer entry, else the RAM
+word) equals its shadow block and fail bit. Each stage of the one pair out
+is tied to the pair's age in the recombined-block checker: the read stage,
+the offer, the ``C_m`` register and its send flag, with the joined block and
+``C_m`` data equal to what the checkers expect. The control tasks leave the helpers out, so that their bugs
 must show in a contract property.
 
 Results
@@ -1344,14 +1348,6 @@ These assumptions of the harness are not part of any contract:
 
    * - Assumption
      - Why it is needed
-   * - an idle group carries no held block and no tail
-     - ``sj_group_contract`` does not state it, although the architecture
-       description says an idle chunk never sets either flag
-   * - no idle group of a context comes between its held block and the tail
-     - ``sj_group_contract`` leaves this open on purpose, because a bad
-       chunk of that context can arrive there. The sequencer passes an idle
-       group's piece on as a failed piece of its context, so it splits the
-       pair. Without this assumption the induction does not close.
    * - the tracked piece's number does not wrap (count guard), and the
        tracked context, number and byte are fixed from the start
      - harness construction
@@ -1363,11 +1359,32 @@ These assumptions of the harness are not part of any contract:
    * - key responses, namespace state and the tweak lane slot are free
      - none needed
 
-``sj_piece_contract`` lets a failed piece pass between a held block and its
-tail, which is what the sequencer does with an idle group there, and the
-top-level test ``bad_chunk_in_steal`` sends such a chunk in both
-directions. The ``cts`` job assumes the contract with such pieces allowed,
-so that case is proved for the stealing unit but not for the sequencer.
+An idle group never carries a held block or a tail. The architecture
+description states this for an idle chunk, and ``sj_group_contract`` now
+has it as ``group_idle_no_pair``, which the ``repack`` job asserts and this
+job assumes.
+
+An idle group can come between a held block and its tail, because a chunk
+of that context that fails its framing can arrive there. The sequencer
+passes the idle group's piece on as a failed piece of its context, so it
+leaves between the two, which ``sj_piece_contract`` allows for failed
+pieces. The harness leaves this case open, and the proof covers it in both
+directions. The cover ``cover_split_pair`` reaches it: a failed piece of an
+idle group leaves while its context's held block waits, and the pair's
+recombined block then leaves unfailed. The top-level test
+``bad_chunk_in_steal`` sends such a chunk in both directions.
+
+With that case open, the helper that follows held blocks and tails along
+the pipeline lets a piece stand between a held block and its tail when it
+belongs to an idle group (in the skid and in stages 1 and 2, where the group
+flag is still there) or is failed (in the lanes and at the output). The
+first run then failed induction on that helper. The counterexample starts
+with an unfailed idle piece of a context in stage 2 while that context's
+held block waits, and the helper fails once the piece enters the lane,
+where only the fail bit marks it. Stage 1 fails every idle piece, so the
+missing invariant was that an idle piece in stage 2 is failed. We added it
+as a helper, together with two that keep a held block or a tail out of an
+idle piece in the skid and in stage 1, and the induction closed.
 
 New helper assertions tie the assumed checkers' shadow state to the
 harness for the induction: the open offer and the stalled offer, the
@@ -1423,10 +1440,11 @@ state of both assumed checkers.
 Results
 ~~~~~~~
 
-Both jobs were run whole with their default tasks and two engines at a time
-on the shared machine, ``seq`` after the egress merge and ``cts`` after the
-ingress merge (the egress merge changed no file of the ``cts`` job). Times
-are each task's elapsed time within its run.
+Both jobs were run whole with their default tasks, two tasks at a time, on
+the shared machine while two layout runs were under way, after the idle
+group rule moved into the group contract, the parked-block shadow moved into
+``sj_parked_shadow`` and the sequencer harness dropped its idle group
+assumption. Times are each task's own elapsed time.
 
 .. list-table::
    :header-rows: 1
@@ -1438,56 +1456,58 @@ are each task's elapsed time within its run.
    * - ``seq`` ``enc_prove``
      - ``smtbmc yices``, k-induction depth 4
      - pass, unbounded
-     - 35 s
+     - 79 s
    * - ``seq`` ``dec_prove``
      - ``smtbmc yices``, k-induction depth 4
      - pass, unbounded
-     - 51 s
+     - 76 s
    * - ``seq`` ``enc_cover``, ``dec_cover``
      - ``smtbmc yices``, depth 20
-     - every cover reached, at the same steps as before (tracked piece 7,
-       tail 8, recombined block 13, hard case 14)
-     - 19 s and 32 s
+     - every cover reached: tracked piece at step 7, tail 8, recombined block
+       13, and the hard case and ``cover_split_pair`` 14
+     - 30 s and 26 s
    * - ``seq`` ``enc_zero_control``
      - ``smtbmc yices``, BMC depth 16
      - expected failure of ``track_value_out`` at step 7
-     - 27 s
+     - 13 s
    * - ``seq`` ``enc_steal_control``
      - ``smtbmc yices``, BMC depth 16
      - expected failure of ``wait_stops_issue`` at step 6
-     - 22 s
+     - 15 s
    * - ``cts`` ``prove``, ``prove_l2``
      - ``smtbmc yices``, k-induction depth 3
      - pass, unbounded, at one and at two lanes
-     - 23 s and 17 s
+     - 37 s and 53 s
    * - ``cts`` ``cover``
      - ``smtbmc yices``, depth 24
      - every cover reached: ``credit_back`` at step 2, ``failed_pair_out``
        6, ``wait_across_chunk`` 7, ``wait_across_pair`` 13
-     - 7 s
+     - 5 s
    * - ``cts`` ``cover_l2``
      - ``smtbmc yices``, depth 24
      - every cover reached: ``credit_back`` at step 2, ``failed_pair_out``
        and ``pair_in_one_group`` 4, ``wait_across_chunk`` 6,
        ``wait_across_pair`` 10
-     - 9 s
+     - 3 s
    * - ``cts`` ``control``
      - ``smtbmc yices``, BMC depth 16
      - expected failure of ``recomb_fail_joined`` at step 5
-     - 18 s
+     - 4 s
    * - ``cts`` ``control_early``
      - ``smtbmc yices``, BMC depth 16
-     - expected failure of ``recomb_fail_joined`` at step 4 (step 3
-       before, when a tail could come with nothing parked)
-     - 19 s
+     - expected failure of ``recomb_fail_joined`` at step 4
+     - 1 s
 
-The whole ``seq`` job took 52 s and the whole ``cts`` job 24 s. The
-non-default ``enc_plain_control`` task was not run.
+The whole ``seq`` job took 125 s and the whole ``cts`` job 60 s. The
+non-default ``enc_plain_control`` task was not run. The ``repack`` job's
+``prove`` task, which now asserts ``group_idle_no_pair`` as well, passed at
+its depth of 6 in 3 min 13 s.
 
-With ``sj_recomb_issue_contract`` bound beside the other contract checkers,
-after the egress merge, these top-level tests of the small build pass: ``roundtrip``, ``cts_roundtrip``, ``cts_interleave``,
-``cts_key_contention``, ``cts_errors``, ``errors`` and
-``reset_mid_traffic``. The large build was not run.
+With the shared shadow in place, these top-level tests of the small build
+pass with every contract checker bound: ``roundtrip``, ``cts_roundtrip``,
+``interleave``, ``bad_chunk_in_steal`` and ``errors``. The unit
+testbenches ``cts`` and ``cts_l2`` pass with both stealing unit contracts
+bound. The large build was not run.
 
 Egress proof and the credit contract
 ------------------------------------
