@@ -362,17 +362,6 @@ that no proof discharges or a link that is proved only for a bounded time:
   planner's headers to the segments, groups and pieces of three other
   units. Nor does any contract bound the credits that ``C_m`` takes, which
   egress assumes together with the sequencer's own pieces.
-- The sequencer harness assumes that no idle group of a context comes
-  between its held block and the tail. The group contract does not promise
-  this, because a chunk that fails its framing can arrive there, and the
-  sequencer then sends a failed piece of that context between the two,
-  which ``sj_piece_contract`` allows only as failed pieces. Without the
-  assumption the induction of the ``seq`` job no longer closes, so the
-  sequencer's handling of that case rests on the top-level test
-  ``bad_chunk_in_steal``. The ``cts`` job assumes the contract with such
-  pieces allowed. The sequencer harness also assumes that an idle group
-  carries no held block and no tail, which the architecture states but the
-  group contract does not.
 - The ``cts`` job assumes ``tail_after_hold`` of the piece contract, so it no
   longer reaches a tail that finds nothing parked, which only a reset leaves
   behind.
@@ -493,6 +482,8 @@ checker does not follow.
    * - ``group_out_last_once``
      - a chunk has at most one ``out_last`` piece, never a held block, and
        only a held block follows it in the chunk
+   * - ``group_idle_no_pair``
+     - an idle group carries no held block and no tail
 
 Which byte each piece holds, and the per-piece flags against the segment
 (``hold`` on the last full piece, ``tail`` on the short piece, ``out_last``,
