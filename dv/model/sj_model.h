@@ -179,6 +179,20 @@ struct NsConfig {
     return (rotate ? 1u : 0u) | (limit44 ? 2u : 0u) | ((base & 0xFFu) << 8) |
            (((modulus - 1) & 0xFu) << 16) | ((shift & 0x3Fu) << 24);
   }
+
+  void set_cfg_word(uint32_t word) {
+    rotate = (word & 1u) != 0;
+    limit44 = (word & 2u) != 0;
+    base = (word >> 8) & 0xFFu;
+    modulus = ((word >> 16) & 0xFu) + 1;
+    shift = (word >> 24) & 0x3Fu;
+  }
+
+  // Wide, so that no result wraps into the slot range
+  u128 slot_of(uint64_t unit) const {
+    if (rotate) return u128(base) + unit % modulus;
+    return u128(base) + (unit >> shift) - (first >> shift);
+  }
 };
 
 class Model {
@@ -807,16 +821,8 @@ class Model {
     UnitState cur;
   };
 
-  struct NsEntry {
+  struct NsEntry : NsConfig {
     bool enable = false;
-    bool rotate = false;
-    bool limit44 = false;
-    uint32_t base = 0;
-    uint32_t modulus = 1;
-    uint32_t shift = 0;
-    uint32_t unit_bytes = 16;
-    uint64_t first = 0;
-    uint64_t last = 0;
     uint32_t epoch = 0;
   };
 
@@ -872,11 +878,6 @@ class Model {
     out.fail.assign(bytes, 1);
   }
 
-  uint32_t resolve_slot(const NsEntry& e, uint64_t unit) const {
-    if (e.rotate) return e.base + static_cast<uint32_t>(unit % e.modulus);
-    return static_cast<uint32_t>(e.base + (unit >> e.shift) - (e.first >> e.shift));
-  }
-
   // Tweak for a unit as the tweak generator makes it
   TweakSnap make_tweak(uint32_t ns, uint32_t epoch, uint64_t unit, bool wrapped) const {
     TweakSnap snap;
@@ -897,7 +898,7 @@ class Model {
       snap.code = kErrScope;
       return snap;
     }
-    uint32_t slot = resolve_slot(e, unit);
+    const uint32_t slot = static_cast<uint32_t>(e.slot_of(unit));
     if (slot >= build_.num_slots || !slots_[slot].valid || slots_[slot].closing) {
       snap.code = kErrSlot;
       return snap;
@@ -945,11 +946,7 @@ class Model {
     if (ns >= build_.num_ns) return kCommitIndex;
     if (ns_[ns].enable) return kCommitEnabled;
     NsEntry e;
-    e.rotate = (stage_.cfg & 1u) != 0;
-    e.limit44 = (stage_.cfg & 2u) != 0;
-    e.base = (stage_.cfg >> 8) & 0xFFu;
-    e.modulus = ((stage_.cfg >> 16) & 0xFu) + 1;
-    e.shift = (stage_.cfg >> 24) & 0x3Fu;
+    e.set_cfg_word(stage_.cfg);
     e.unit_bytes = stage_.unit & 0x1FFFFFFu;
     e.first = static_cast<uint64_t>(stage_.range[1]) << 32 | stage_.range[0];
     e.last = static_cast<uint64_t>(stage_.range[3]) << 32 | stage_.range[2];

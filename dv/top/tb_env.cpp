@@ -1380,13 +1380,7 @@ void Env::resolve_units(IoTrack& io) {
   if (desc.bytes > first_len) units += (desc.bytes - first_len + unit_bytes - 1) / unit_bytes;
   units = std::min<uint64_t>(units, 1u << 20);
   for (uint64_t k = 0; k < units; k++) {
-    const uint64_t n = desc.unit + k;
-    sj::u128 slot;
-    if (io.cfg.rotate) {
-      slot = sj::u128(io.cfg.base) + n % io.cfg.modulus;
-    } else {
-      slot = sj::u128(io.cfg.base) + (n >> io.cfg.shift) - (io.cfg.first >> io.cfg.shift);
-    }
+    const sj::u128 slot = io.cfg.slot_of(desc.unit + k);
     io.unit_slots.push_back(slot < build_.num_slots ? static_cast<uint32_t>(slot) : UINT32_MAX);
   }
 }
