@@ -387,12 +387,8 @@ class Model {
     std::vector<std::pair<size_t, uint32_t>> pending;
     auto flush = [&]() {
       if (pending.empty()) return;
-      UnitState& u = c.cur;
-      size_t len = (static_cast<size_t>(pending.back().second) + 1) * kBlockBytes;
-      Bytes result(len);
-      if (!xts_unit(u.key256, u.key.data(), u.n, c.dir != 0, u.in.data(), result.data(), len)) {
-        std::fprintf(stderr, "model: OpenSSL XTS failed\n");
-      }
+      const size_t len = (static_cast<size_t>(pending.back().second) + 1) * kBlockBytes;
+      const Bytes result = unit_output(c.cur, c.dir != 0, len);
       for (auto& p : pending) {
         std::memcpy(&out.data[p.first], &result[static_cast<size_t>(p.second) * kBlockBytes],
                     kBlockBytes);
@@ -446,11 +442,7 @@ class Model {
         if (fail) {
           append(nullptr, kBlockBytes + len, true);
         } else {
-          Bytes result(unit_bytes);
-          if (!xts_unit(u.key256, u.key.data(), u.n, c.dir != 0, u.in.data(), result.data(),
-                        unit_bytes)) {
-            std::fprintf(stderr, "model: OpenSSL XTS failed\n");
-          }
+          const Bytes result = unit_output(u, c.dir != 0, unit_bytes);
           append(&result[unit_bytes - kBlockBytes - len], kBlockBytes + len, false);
         }
         c.held = false;
@@ -522,24 +514,20 @@ class Model {
         if (!stage_.irq_enable_known) e.mask = 0;
         break;
       case reg::kNsSel:
-        e.data = stage_.ns_sel & 0x1Fu;
-        if (!stage_.known[0]) e.mask = 0;
+        read_staged(e, ns_sel, 0);
         break;
       case reg::kNsCfg:
-        e.data = stage_.cfg & 0x3F0FFF03u;
-        if (!stage_.known[1]) e.mask = 0;
+        read_staged(e, stage_.cfg & 0x3F0FFF03u, 1);
         break;
       case reg::kNsUnit:
-        e.data = stage_.unit & 0x1FFFFFFu;
-        if (!stage_.known[2]) e.mask = 0;
+        read_staged(e, stage_.unit & 0x1FFFFFFu, 2);
         break;
       case reg::kNsFirstLo:
       case reg::kNsFirstHi:
       case reg::kNsLastLo:
       case reg::kNsLastHi: {
-        uint32_t index = (addr - reg::kNsFirstLo) / 4;
-        e.data = stage_.range[index];
-        if (!stage_.known[3 + index]) e.mask = 0;
+        const uint32_t index = (addr - reg::kNsFirstLo) / 4;
+        read_staged(e, stage_.range[index], 3 + index);
         break;
       }
       case reg::kNsCmd:
@@ -555,8 +543,7 @@ class Model {
         }
         break;
       case reg::kKeyLen:
-        e.data = stage_.key_len & 0x7Fu;
-        if (!stage_.known[7]) e.mask = 0;
+        read_staged(e, stage_.key_len & 0x7Fu, 7);
         break;
       case reg::kSlotCmd:
         e.mask = 0;
@@ -571,8 +558,7 @@ class Model {
         e.mask = zero_busy_ ? ~3u : ~1u;
         break;
       case reg::kSlotSel:
-        e.data = slot_sel;
-        if (!stage_.known[8]) e.mask = 0;
+        read_staged(e, slot_sel, 8);
         break;
       case reg::kSlotState:
         if (slot_sel < build_.num_slots) {
@@ -586,8 +572,7 @@ class Model {
         }
         break;
       case reg::kCtxSel:
-        e.data = ctx_sel;
-        if (!stage_.known[9]) e.mask = 0;
+        read_staged(e, ctx_sel, 9);
         break;
       case reg::kCtxState:
         if (ctx_sel < build_.num_ctx) {
@@ -607,11 +592,9 @@ class Model {
         e.data = global_err_ ? 1u : 0u;
         break;
       default:
-        if (addr >= reg::kKeyWrap0 && addr < reg::kKeyWrap0 + 4 * reg::kKeyWrapWords &&
-            addr % 4 == 0) {
+        if (in_array(addr, reg::kKeyWrap0, reg::kKeyWrapWords)) {
           e.data = 0;
-        } else if (addr >= reg::kCtxErrPend0 &&
-                   addr < reg::kCtxErrPend0 + 4 * reg::kCtxErrPendWords && addr % 4 == 0) {
+        } else if (in_array(addr, reg::kCtxErrPend0, reg::kCtxErrPendWords)) {
           e.data = pend_word((addr - reg::kCtxErrPend0) / 4);
         } else {
           e.mask = 0;
@@ -626,13 +609,6 @@ class Model {
   ApbExpect write(uint32_t addr, uint32_t data, uint32_t strb) {
     ApbExpect e;
     e.mask = 0;
-    auto merge = [strb](uint32_t old_value, uint32_t value) {
-      uint32_t bytes = 0;
-      for (int b = 0; b < 4; b++) {
-        if (strb & (1u << b)) bytes |= 0xFFu << (8 * b);
-      }
-      return (old_value & ~bytes) | (value & bytes);
-    };
     switch (addr) {
       case reg::kId:
       case reg::kBuild:
@@ -648,28 +624,24 @@ class Model {
         if (strb == 0xFu) irq_status_ &= ~(data & 0x1Eu);
         break;
       case reg::kIrqEnable:
-        irq_enable_ = merge(stage_.irq_enable_known ? irq_enable_ : 0, data) & 0x1Fu;
+        irq_enable_ = merge(stage_.irq_enable_known ? irq_enable_ : 0, data, strb) & 0x1Fu;
         if (strb == 0xFu) stage_.irq_enable_known = true;
         break;
       case reg::kNsSel:
-        stage_.ns_sel = merge(stage_.ns_sel, data) & 0x1Fu;
-        stage_.known[0] = stage_.known[0] || strb == 0xFu;
+        write_staged(stage_.ns_sel, data, strb, 0x1Fu, 0);
         break;
       case reg::kNsCfg:
-        stage_.cfg = merge(stage_.cfg, data) & 0x3F0FFF03u;
-        stage_.known[1] = stage_.known[1] || strb == 0xFu;
+        write_staged(stage_.cfg, data, strb, 0x3F0FFF03u, 1);
         break;
       case reg::kNsUnit:
-        stage_.unit = merge(stage_.unit, data) & 0x1FFFFFFu;
-        stage_.known[2] = stage_.known[2] || strb == 0xFu;
+        write_staged(stage_.unit, data, strb, 0x1FFFFFFu, 2);
         break;
       case reg::kNsFirstLo:
       case reg::kNsFirstHi:
       case reg::kNsLastLo:
       case reg::kNsLastHi: {
-        uint32_t index = (addr - reg::kNsFirstLo) / 4;
-        stage_.range[index] = merge(stage_.range[index], data);
-        stage_.known[3 + index] = stage_.known[3 + index] || strb == 0xFu;
+        const uint32_t index = (addr - reg::kNsFirstLo) / 4;
+        write_staged(stage_.range[index], data, strb, 0xFFFFFFFFu, 3 + index);
         break;
       }
       case reg::kNsCmd:
@@ -686,19 +658,16 @@ class Model {
         }
         break;
       case reg::kKeyLen:
-        stage_.key_len = merge(stage_.key_len, data) & 0x7Fu;
-        stage_.known[7] = stage_.known[7] || strb == 0xFu;
+        write_staged(stage_.key_len, data, strb, 0x7Fu, 7);
         break;
       case reg::kSlotCmd:
         e.slverr = slot_command(data, strb);
         break;
       case reg::kSlotSel:
-        stage_.slot_sel = merge(stage_.slot_sel, data) & 0xFFu;
-        stage_.known[8] = stage_.known[8] || strb == 0xFu;
+        write_staged(stage_.slot_sel, data, strb, 0xFFu, 8);
         break;
       case reg::kCtxSel:
-        stage_.ctx_sel = merge(stage_.ctx_sel, data) & 0xFFu;
-        stage_.known[9] = stage_.known[9] || strb == 0xFu;
+        write_staged(stage_.ctx_sel, data, strb, 0xFFu, 9);
         break;
       case reg::kDescErr:
         if ((data & 1u) && strb == 0xFu) {
@@ -711,11 +680,9 @@ class Model {
         if ((data & 1u) && strb == 0xFu) global_err_ = false;
         break;
       default:
-        if (addr >= reg::kKeyWrap0 && addr < reg::kKeyWrap0 + 4 * reg::kKeyWrapWords &&
-            addr % 4 == 0) {
+        if (in_array(addr, reg::kKeyWrap0, reg::kKeyWrapWords)) {
           stage_.wrap[(addr - reg::kKeyWrap0) / 4] = data;
-        } else if (addr >= reg::kCtxErrPend0 &&
-                   addr < reg::kCtxErrPend0 + 4 * reg::kCtxErrPendWords && addr % 4 == 0) {
+        } else if (in_array(addr, reg::kCtxErrPend0, reg::kCtxErrPendWords)) {
           if (strb == 0xFu) {
             uint32_t word = (addr - reg::kCtxErrPend0) / 4;
             for (uint32_t b = 0; b < 32; b++) {
@@ -869,6 +836,39 @@ class Model {
 
   void record_error(uint32_t ctx, uint32_t code) {
     if (ctx < build_.num_ctx && err_[ctx] == kErrNone) err_[ctx] = code;
+  }
+
+  static uint32_t merge(uint32_t old_value, uint32_t value, uint32_t strb) {
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; b++) {
+      if (strb & (1u << b)) bytes |= 0xFFu << (8 * b);
+    }
+    return (old_value & ~bytes) | (value & bytes);
+  }
+
+  static bool in_array(uint32_t addr, uint32_t base, uint32_t words) {
+    return addr >= base && addr < base + 4 * words && addr % 4 == 0;
+  }
+
+  // A staging register reads as unknown until a write with every strobe
+  void read_staged(ApbExpect& e, uint32_t value, uint32_t known) const {
+    e.data = value;
+    if (!stage_.known[known]) e.mask = 0;
+  }
+
+  void write_staged(uint32_t& field, uint32_t data, uint32_t strb, uint32_t mask,
+                    uint32_t known) {
+    field = merge(field, data, strb) & mask;
+    stage_.known[known] = stage_.known[known] || strb == 0xFu;
+  }
+
+  // OpenSSL XTS over the first len bytes of the unit
+  static Bytes unit_output(const UnitState& u, bool decrypt, size_t len) {
+    Bytes result(len);
+    if (!xts_unit(u.key256, u.key.data(), u.n, decrypt, u.in.data(), result.data(), len)) {
+      std::fprintf(stderr, "model: OpenSSL XTS failed\n");
+    }
+    return result;
   }
 
   static void fill_failed(ExpectedChunk& out, uint32_t bytes, bool io_end) {
