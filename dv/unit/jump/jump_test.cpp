@@ -1,6 +1,4 @@
 // Tweak jump and GF(2^128) multiplier unit test
-#include <openssl/evp.h>
-
 #include <array>
 #include <cstdarg>
 #include <cstdint>
@@ -14,6 +12,7 @@
 
 #include "Vsj_jump_tb.h"
 #include "verilated.h"
+#include "sj_tweak_ref.h"
 #include "sj_unit_fail.h"
 
 namespace {
@@ -31,6 +30,8 @@ constexpr uint32_t kXtsSmallJ = 1023;
 
 using Block = std::array<uint8_t, 16>;
 
+using sj_tweak_ref::aes_ecb;
+using sj_tweak_ref::xts_zero_block;
 using sj_unit::fail;
 using sj_unit::ull;
 
@@ -102,39 +103,6 @@ void set_wide(VlWide<4>& port, const U128& value) {
   port[1] = static_cast<uint32_t>(value.lo >> 32);
   port[2] = static_cast<uint32_t>(value.hi);
   port[3] = static_cast<uint32_t>(value.hi >> 32);
-}
-
-// OpenSSL helpers
-Block aes_ecb(const uint8_t* key, bool key256, const Block& in) {
-  Block out{};
-  int length = 0;
-  EVP_CIPHER_CTX* ctx = EVP_CIPHER_CTX_new();
-  bool ok = EVP_EncryptInit_ex(ctx, key256 ? EVP_aes_256_ecb() : EVP_aes_128_ecb(), nullptr, key, nullptr) == 1 &&
-            EVP_CIPHER_CTX_set_padding(ctx, 0) == 1 &&
-            EVP_EncryptUpdate(ctx, out.data(), &length, in.data(), 16) == 1;
-  EVP_CIPHER_CTX_free(ctx);
-  if (!ok || length != 16) fail("OpenSSL AES-ECB failed");
-  return out;
-}
-
-// Ciphertext of block j of an all-zero unit, from OpenSSL XTS over the whole unit
-Block xts_zero_block(const uint8_t* keys, bool key256, const Block& iv, uint32_t block) {
-  static std::vector<uint8_t> zeros;
-  static std::vector<uint8_t> cipher;
-  size_t bytes = size_t(block + 1) * 16;
-  if (zeros.size() < bytes) {
-    zeros.assign(bytes, 0);
-    cipher.assign(bytes, 0);
-  }
-  int length = 0;
-  EVP_CIPHER_CTX* ctx = EVP_CIPHER_CTX_new();
-  bool ok = EVP_EncryptInit_ex(ctx, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, keys, iv.data()) == 1 &&
-            EVP_EncryptUpdate(ctx, cipher.data(), &length, zeros.data(), static_cast<int>(bytes)) == 1;
-  EVP_CIPHER_CTX_free(ctx);
-  if (!ok || size_t(length) != bytes) fail("OpenSSL AES-XTS failed for j = %u", block);
-  Block out;
-  for (int i = 0; i < 16; ++i) out[i] = cipher[size_t(block) * 16 + i];
-  return out;
 }
 
 struct JumpRequest {

@@ -1,6 +1,4 @@
 // Tweak generator unit test: unit and first tweaks against OpenSSL, grant order, reservations, failures and their reports
-#include <openssl/evp.h>
-
 #include <array>
 #include <cstdarg>
 #include <cstdint>
@@ -15,6 +13,7 @@
 #include "../scope/scope_model.h"
 #include "Vsj_tweak_tb.h"
 #include "verilated.h"
+#include "sj_tweak_ref.h"
 #include "sj_unit_fail.h"
 
 namespace {
@@ -54,6 +53,7 @@ constexpr uint32_t kXtsMaxBlock = 255;
 constexpr uint64_t kCycleLimit = 600000;
 constexpr uint64_t kStallLimit = 2000;
 
+using sj_tweak_ref::aes_ecb;
 using sj_unit::fail;
 using sj_unit::ull;
 
@@ -80,18 +80,6 @@ Block get_block(const EData* words, int lsb) {
   Block block;
   for (int i = 0; i < 16; ++i) block[i] = static_cast<uint8_t>(get_bits(words, lsb + 8 * i, 8));
   return block;
-}
-
-Block aes_ecb(const uint8_t* key, bool key256, const Block& in) {
-  Block out{};
-  int length = 0;
-  EVP_CIPHER_CTX* ctx = EVP_CIPHER_CTX_new();
-  bool ok = EVP_EncryptInit_ex(ctx, key256 ? EVP_aes_256_ecb() : EVP_aes_128_ecb(), nullptr, key, nullptr) == 1 &&
-            EVP_CIPHER_CTX_set_padding(ctx, 0) == 1 &&
-            EVP_EncryptUpdate(ctx, out.data(), &length, in.data(), 16) == 1;
-  EVP_CIPHER_CTX_free(ctx);
-  if (!ok || length != 16) fail("OpenSSL AES-ECB failed");
-  return out;
 }
 
 Block unit_iv(uint64_t unit) {
@@ -128,19 +116,7 @@ Block xts_zero_block(const uint8_t* data_key, const uint8_t* tweak_key, bool key
   uint8_t keys[64];
   std::memcpy(keys, data_key, half);
   std::memcpy(keys + half, tweak_key, half);
-  const size_t bytes = (size_t(block) + 1) * 16;
-  std::vector<uint8_t> zeros(bytes, 0);
-  std::vector<uint8_t> cipher(bytes, 0);
-  Block iv = unit_iv(unit);
-  int length = 0;
-  EVP_CIPHER_CTX* ctx = EVP_CIPHER_CTX_new();
-  bool ok = EVP_EncryptInit_ex(ctx, key256 ? EVP_aes_256_xts() : EVP_aes_128_xts(), nullptr, keys, iv.data()) == 1 &&
-            EVP_EncryptUpdate(ctx, cipher.data(), &length, zeros.data(), static_cast<int>(bytes)) == 1;
-  EVP_CIPHER_CTX_free(ctx);
-  if (!ok || size_t(length) != bytes) fail("OpenSSL AES-XTS failed for j = %u", block);
-  Block out;
-  std::memcpy(out.data(), cipher.data() + size_t(block) * 16, 16);
-  return out;
+  return sj_tweak_ref::xts_zero_block(keys, key256, unit_iv(unit), block);
 }
 
 struct Slot {
