@@ -1,6 +1,7 @@
 // Key manager unit test: loads wrapped by OpenSSL, every refusal, zeroize and reset
 #include <openssl/evp.h>
 
+#include <array>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -12,6 +13,7 @@
 #include <vector>
 
 #include "Vsj_keymgr_tb.h"
+#include "sj_aes_ref.h"
 #include "verilated.h"
 
 namespace {
@@ -70,29 +72,9 @@ Bytes from_hex(const char* text) {
 
 // AES key expansion from FIPS 197, section 5.2, with the S-box built from
 // its definition in section 5.1.1
-uint8_t gf_mul(uint8_t a, uint8_t b) {
-  uint8_t product = 0;
-  while (b) {
-    if (b & 1) product ^= a;
-    a = static_cast<uint8_t>((a << 1) ^ ((a & 0x80) ? 0x1b : 0));
-    b >>= 1;
-  }
-  return product;
-}
-
 uint8_t sbox(uint8_t x) {
-  uint8_t inverse = 0;
-  if (x) {
-    inverse = 1;
-    for (int i = 0; i < 254; i++) inverse = gf_mul(inverse, x);
-  }
-  uint8_t out = 0x63;
-  for (int bit = 0; bit < 8; bit++) {
-    int value = 0;
-    for (int k : {0, 4, 5, 6, 7}) value ^= (inverse >> ((bit + k) % 8)) & 1;
-    out ^= static_cast<uint8_t>(value << bit);
-  }
-  return out;
+  static const std::array<uint8_t, 256> table = sj_aes_ref::reference_sbox();
+  return table[x];
 }
 
 std::vector<Bytes> expand_key(const Bytes& key) {
@@ -106,7 +88,7 @@ std::vector<Bytes> expand_key(const Bytes& key) {
     if (i % nk == 0) {
       temp = {sbox(temp[1]), sbox(temp[2]), sbox(temp[3]), sbox(temp[0])};
       temp[0] ^= rcon;
-      rcon = gf_mul(rcon, 2);
+      rcon = sj_aes_ref::gf_multiply(rcon, 2);
     } else if (nk > 6 && i % nk == 4) {
       for (auto& byte : temp) byte = sbox(byte);
     }
