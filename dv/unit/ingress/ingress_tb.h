@@ -1010,4 +1010,14 @@ inline int Harness::run() {
   return 0;
 }
 
+// +tb_seed=N replaces the build's fixed seed for exploration runs
+inline int run_main(int argc, char** argv, uint32_t fixed_seed) {
+  Verilated::commandArgs(argc, argv);
+  const char* arg = Verilated::commandArgsPlusMatch("tb_seed=");
+  const uint32_t seed =
+      (arg && arg[0]) ? static_cast<uint32_t>(std::strtoul(arg + 9, nullptr, 10)) : fixed_seed;
+  Harness harness(seed);
+  return harness.run();
+}
+
 }  // namespace ingress_tb
