@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/sj_desc_check.h"
 #include "sj_crypto.h"
 
 namespace sj {
@@ -728,22 +729,6 @@ class Model {
   // Key material of a valid slot, for tests that check a slot by traffic
   const Bytes& slot_key(uint32_t slot) const { return slots_[slot].key; }
 
-  // Descriptor checks 2 to 5 against an enabled entry with these fields
-  static uint32_t entry_code(const Descriptor& d, uint32_t unit_bytes, uint64_t first,
-                             uint64_t last) {
-    const uint32_t full = unit_bytes / kBlockBytes;
-    const bool has_tail = unit_bytes % kBlockBytes != 0;
-    if (d.block > full || (d.block == full && !has_tail)) return kErrBlockRange;
-    // End of the I/O measured from the start of the unit it ends in
-    const uint64_t end = (uint64_t(d.block) * kBlockBytes + d.bytes - 1) % unit_bytes + 1;
-    if (d.block == full || (end >= uint64_t(full) * kBlockBytes && end < unit_bytes)) {
-      return kErrSplitPair;
-    }
-    if (d.unit < first || d.unit > last) return kErrUnitRange;
-    if (end % kBlockBytes != 0 && end != unit_bytes) return kErrUnaligned;
-    return kErrNone;
-  }
-
   // Scoreboard hook for commands that meet traffic. Which pieces a command fails depends on the
   // cycle, so after such an I/O the testbench sets the code it decided the context holds.
   void set_ctx_error(uint32_t ctx, uint32_t code) {
@@ -935,7 +920,8 @@ class Model {
   uint32_t descriptor_code(const Descriptor& d) const {
     if (d.ns >= build_.num_ns || !ns_[d.ns].enable) return kErrNsDisabled;
     const NsEntry& e = ns_[d.ns];
-    const uint32_t code = entry_code(d, e.unit_bytes, e.first, e.last);
+    const uint32_t code =
+        sj_desc::entry_code(d.unit, d.block, d.bytes, e.unit_bytes, e.first, e.last);
     if (code != kErrNone) return code;
     if (d.block != 0 && !jump_built) return kErrJumpMissing;
     return kErrNone;

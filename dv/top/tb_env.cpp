@@ -1432,7 +1432,8 @@ void Env::follow_outcomes(uint32_t ctx, IoTrack& io, const sj::DescOutcome& outc
       continue;
     }
     const sj::NsConfig& cfg = history[i - 1].cfg;
-    uint32_t code = sj::Model::entry_code(d, cfg.unit_bytes, cfg.first, cfg.last);
+    uint32_t code =
+        sj_desc::entry_code(d.unit, d.block, d.bytes, cfg.unit_bytes, cfg.first, cfg.last);
     if (code == sj::kErrNone && d.block != 0 && !model_.jump_built) code = sj::kErrJumpMissing;
     add(code == sj::kErrNone && cfg.unit_bytes % 16 != 0, code == sj::kErrNone, cfg, code);
   }

@@ -5,6 +5,7 @@
 #include <deque>
 #include <vector>
 
+#include "sj_desc_check.h"
 #include "sj_plan_seg.h"
 
 namespace ctxtb {
@@ -184,23 +185,10 @@ class Model {
     }
 
     const NsEntry& e = table_[d.ns];
-    const u64 u = e.unit_bytes;
-    const u64 m = u / 16;
-    const u64 end = ((16ull * d.block + d.bytes - 1) % u) + 1;
-    const bool tailed = u % 16 != 0;
-    const bool start_tail = tailed && 16ull * d.block < u && u - 16ull * d.block < 16;
-    const bool end_split = tailed && end >= 16 * m && end < u;
-    unsigned code = kErrNone;
-    if (d.ns >= num_ns_ || !e.enable) {
-      code = kErrNsDisabled;
-    } else if (16ull * d.block >= u) {
-      code = kErrBlockRange;
-    } else if (start_tail || end_split) {
-      code = kErrStealSplit;
-    } else if (d.unit < e.first_unit || d.unit > e.last_unit) {
-      code = kErrUnitRange;
-    } else if (end % 16 != 0 && end != u) {
-      code = kErrUnaligned;
+    const bool tailed = e.unit_bytes % 16 != 0;
+    unsigned code = kErrNsDisabled;
+    if (d.ns < num_ns_ && e.enable) {
+      code = sj_desc::entry_code(d.unit, d.block, d.bytes, e.unit_bytes, e.first_unit, e.last_unit);
     }
 
     Io& io = io_[d.ctx];
