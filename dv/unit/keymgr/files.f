@@ -1,13 +1,7 @@
 rtl/sj_pkg.sv
 rtl/aes/sj_aes_pkg.sv
 rtl/common/sj_ram_1r1w.sv
-rtl/aes/sj_aes_field_inv.sv
-rtl/aes/sj_aes_sbox.sv
-rtl/aes/sj_aes_inv_sbox.sv
-rtl/aes/sj_lane_ctl.sv
-rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_lane.sv
+-f dv/common/sj_aes_lane.f
 rtl/keymgr/sj_keymgr_port.sv
 rtl/keymgr/sj_keymgr_unwrap.sv
 rtl/keymgr/sj_keymgr.sv

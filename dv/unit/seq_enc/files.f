@@ -3,13 +3,7 @@ rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_rec_wbuf.sv
 rtl/common/sj_ready_skid.sv
 rtl/aes/sj_aes_pkg.sv
-rtl/aes/sj_aes_field_inv.sv
-rtl/aes/sj_aes_sbox.sv
-rtl/aes/sj_aes_inv_sbox.sv
-rtl/aes/sj_lane_ctl.sv
-rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_lane.sv
+-f dv/common/sj_aes_lane.f
 rtl/seq/sj_seq_steal.sv
 rtl/seq/sj_seq_exit.sv
 rtl/seq/sj_xts_seq.sv

@@ -4,13 +4,7 @@ rtl/common/sj_fifo.sv
 rtl/common/sj_skid.sv
 rtl/common/sj_ready_skid.sv
 rtl/aes/sj_aes_pkg.sv
-rtl/aes/sj_aes_field_inv.sv
-rtl/aes/sj_aes_sbox.sv
-rtl/aes/sj_aes_inv_sbox.sv
-rtl/aes/sj_lane_ctl.sv
-rtl/aes/sj_aes_enc_round.sv
-rtl/aes/sj_aes_dec_round.sv
-rtl/aes/sj_aes_lane.sv
+-f dv/common/sj_aes_lane.f
 rtl/scope/sj_scope.sv
 rtl/common/sj_gf128_mul.sv
 rtl/tweak/sj_alpha_pow_table.sv
