@@ -103,6 +103,18 @@ sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, u
   return cfg;
 }
 
+uint32_t random_io_bytes(Env& env, uint32_t unit_bytes, uint32_t block, uint32_t units,
+                         int end_chance) {
+  const uint32_t full = unit_bytes / 16;
+  const uint32_t last_free = unit_bytes % 16 != 0 ? full - 1 : full;
+  const uint32_t low = units > 1 ? 1 : block + 1;
+  uint32_t end = unit_bytes;
+  if (env.chance(end_chance) && low <= last_free) {
+    end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+  }
+  return (units - 1) * unit_bytes + end - 16 * block;
+}
+
 RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
                                 uint32_t linear_unit_bytes) {
   env.start();

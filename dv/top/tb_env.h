@@ -444,6 +444,11 @@ sj::NsConfig linear_ns(uint32_t base, uint32_t unit_bytes, uint64_t first = 0,
 sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, uint64_t first = 0,
                          uint64_t last = 1ull << 30, bool limit44 = false);
 
+// Bytes of an I/O over units units from block j. It ends at the end of its last unit or, with
+// end_chance percent, on a block boundary that does not split a stealing pair.
+uint32_t random_io_bytes(Env& env, uint32_t unit_bytes, uint32_t block, uint32_t units,
+                         int end_chance);
+
 // Bursty readies, eight slots, a rotation from a random unit (ns 0) and 16 linear units (ns 1)
 struct RoundtripScopes {
   sj::NsConfig rotation;

@@ -447,20 +447,12 @@ void model_selftest_stealing(Env& env) {
                                                                  : env.rand_range(700, 9000));
       if (round < 32) unit_bytes = fixed_sizes[round / 4];
       const uint32_t full = unit_bytes / 16;
-      const bool has_tail = unit_bytes % 16 != 0;
       bench.disable(0);
       bench.commit(0, linear_ns(key256_used ? 2 : 1, unit_bytes));
       const uint32_t units = static_cast<uint32_t>(env.rand_range(1, 4));
       uint32_t block = 0;
       if (env.chance(40)) block = static_cast<uint32_t>(env.rand_range(0, full - 1));
-      // Ends at a unit end, or on a block boundary that does not split a stealing pair
-      uint32_t end = unit_bytes;
-      const uint32_t last_free = has_tail ? full - 1 : full;
-      const uint32_t low = units > 1 ? 1 : block + 1;
-      if (env.chance(30) && low <= last_free) {
-        end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
-      }
-      const uint32_t bytes = (units - 1) * unit_bytes + end - 16 * block;
+      const uint32_t bytes = random_io_bytes(env, unit_bytes, block, units, 30);
       const uint64_t n = env.rand_range(0, (1u << 20) - 8);
       Bytes payload = env.random_bytes(bytes);
       std::vector<uint32_t> chunks;

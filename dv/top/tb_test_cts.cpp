@@ -53,17 +53,10 @@ std::vector<uint64_t> held_ends(uint32_t unit_bytes, uint32_t block, uint32_t by
 // boundary that does not split a stealing pair
 IoSpec random_io(Env& env, uint32_t ctx, int dir, uint32_t ns, uint32_t unit_bytes, uint64_t unit,
                  uint32_t max_units, bool mid_start) {
-  const uint32_t full = unit_bytes / 16;
-  const bool has_tail = unit_bytes % 16 != 0;
   const uint32_t units = static_cast<uint32_t>(env.rand_range(1, max_units));
-  const uint32_t block = mid_start ? static_cast<uint32_t>(env.rand_range(0, full - 1)) : 0;
-  uint32_t end = unit_bytes;
-  const uint32_t last_free = has_tail ? full - 1 : full;
-  const uint32_t low = units > 1 ? 1 : block + 1;
-  if (env.chance(25) && low <= last_free) {
-    end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
-  }
-  const uint32_t bytes = (units - 1) * unit_bytes + end - 16 * block;
+  const uint32_t block =
+      mid_start ? static_cast<uint32_t>(env.rand_range(0, unit_bytes / 16 - 1)) : 0;
+  const uint32_t bytes = random_io_bytes(env, unit_bytes, block, units, 25);
   IoSpec io = env.make_io(ctx, dir, ns, unit, bytes,
                           [&env](uint32_t left) { return env.random_chunk_size(left); });
   io.block = block;
