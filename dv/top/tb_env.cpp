@@ -20,15 +20,6 @@ constexpr uint64_t kExposeMargin = 64;
 // No command runs longer than this, which bounds the search for commands that meet an I/O
 constexpr uint64_t kCommandSpan = 100000;
 
-std::string format(const char* fmt, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(text, sizeof(text), fmt, args);
-  va_end(args);
-  return text;
-}
-
 template <typename Wide>
 void put_bytes(Wide& port, const uint8_t* bytes, size_t n) {
   for (size_t w = 0; w < n / 4; w++) {
@@ -53,6 +44,15 @@ void get_bytes(const Wide& port, uint8_t* bytes, size_t n) {
 #define OUT_PORT(dir, field) ((dir) == kEnc ? top_->enc_out_##field : top_->dec_out_##field)
 
 const char* dir_name(int dir) { return dir == kEnc ? "enc" : "dec"; }
+
+std::string format(const char* fmt, ...) {
+  char text[768];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  return text;
+}
 
 sj::Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
                          uint32_t block) {

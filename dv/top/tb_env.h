@@ -28,6 +28,7 @@ constexpr int kBeatBytes = static_cast<int>(sizeof(BeatPort));
 constexpr int kLanes = kBeatBytes / 16;
 
 const char* dir_name(int dir);
+std::string format(const char* fmt, ...);
 
 sj::Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
                          uint32_t block = 0);

@@ -1,7 +1,6 @@
 // Key commands that meet each other on one slot and on two slots
 #include <algorithm>
 #include <cinttypes>
-#include <cstdarg>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -18,15 +17,6 @@ constexpr uint32_t kSlotB = 9;
 constexpr uint32_t kNsA = 0;
 constexpr uint32_t kNsB = 1;
 constexpr uint32_t kCtx = 3;
-
-std::string text(const char* fmt, ...) {
-  char buffer[768];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof(buffer), fmt, args);
-  va_end(args);
-  return buffer;
-}
 
 enum class Wrap { Good, Integrity, SameKeys, WrongSize };
 
@@ -148,13 +138,13 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
   std::string seen;
   auto compare = [&](uint32_t addr, const char* name) {
     const uint32_t value = env.rd_raw(addr);
-    seen += text(" %s 0x%08x", name, value);
+    seen += format(" %s 0x%08x", name, value);
     for (Branch& b : branches) {
       if (!b.dropped.empty()) continue;
       const sj::ApbExpect e = b.model.read(addr);
       if (((value ^ e.data) & e.mask) != 0) {
-        drop(b, text("%s reads 0x%08x, expected 0x%08x in bits 0x%08x", name, value,
-                     e.data & e.mask, e.mask));
+        drop(b, format("%s reads 0x%08x, expected 0x%08x in bits 0x%08x", name, value,
+                       e.data & e.mask, e.mask));
       }
       const std::string message = b.model.observe(addr, value);
       if (!message.empty()) drop(b, message);
@@ -166,7 +156,7 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
   for (uint32_t slot : slots) {
     env.apb(true, sj::reg::kSlotSel, slot);
     for (Branch& b : branches) b.model.write(sj::reg::kSlotSel, slot, 0xF);
-    compare(sj::reg::kSlotState, text("SLOT_STATE(%u)", slot).c_str());
+    compare(sj::reg::kSlotState, format("SLOT_STATE(%u)", slot).c_str());
   }
   env.count_check();
 
@@ -221,7 +211,7 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
   }
   for (Branch& b : branches) {
     const sj::ApbExpect e = b.model.write(sj::reg::kSlotCmd, second.word, 0xF);
-    if (e.slverr != op.slverr) drop(b, text("PSLVERR %d on the second command", op.slverr));
+    if (e.slverr != op.slverr) drop(b, format("PSLVERR %d on the second command", op.slverr));
   }
   if (first.load) {
     if (early && (before & 1u) == 0) drop(branches[0], "LOAD_STATUS idle before the second write");
@@ -236,9 +226,9 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
   PairResult result;
   result.slverr = op.slverr;
   judge(env, branches, slots,
-        text("%s, second write %" PRIu64 " cycles after the first (PSLVERR %d, status before "
-             "0x%08x, after 0x%08x)",
-             what.c_str(), offset, op.slverr, before, after),
+        format("%s, second write %" PRIu64 " cycles after the first (PSLVERR %d, status before "
+               "0x%08x, after 0x%08x)",
+               what.c_str(), offset, op.slverr, before, after),
         result);
   env.set_cycle_hook(nullptr);
   result.done = rise == UINT64_MAX ? UINT64_MAX : rise - first_write;
@@ -281,20 +271,20 @@ void check_slot(Env& env, uint32_t slot) {
     Bytes want(512);
     if (key.empty() || !sj::xts_unit(key.size() == 64, key.data(), unit, false,
                                      io.payload.data(), want.data(), want.size())) {
-      env.fail(text("slot %u reads valid but the model holds no key for it", slot));
+      env.fail(format("slot %u reads valid but the model holds no key for it", slot));
     }
-    env.check(out == want, text("slot %u does not encrypt unit %" PRIu64
-                                " as OpenSSL does with the key loaded last into it",
-                                slot, unit));
+    env.check(out == want, format("slot %u does not encrypt unit %" PRIu64
+                                  " as OpenSSL does with the key loaded last into it",
+                                  slot, unit));
     env.expect_ctx_error(kCtx, sj::kErrNone);
     return;
   }
   const bool zeros = std::all_of(out.begin(), out.end(), [](uint8_t b) { return b == 0; });
   env.check(out.size() == 512 && zeros,
-            text("unit of empty slot %u does not leave as zeros", slot));
+            format("unit of empty slot %u does not leave as zeros", slot));
   env.wr(sj::reg::kCtxSel, kCtx);
   const uint32_t code = (env.rd_raw(sj::reg::kCtxState) >> 8) & 0x1Fu;
-  env.check(code == sj::kErrSlot, text("unit of empty slot %u leaves code %u", slot, code));
+  env.check(code == sj::kErrSlot, format("unit of empty slot %u leaves code %u", slot, code));
   env.expect_ctx_error(kCtx, sj::kErrSlot);
   env.clear_errors();
 }
@@ -334,15 +324,15 @@ class Sweep {
   }
   ~Sweep() {
     std::string line =
-        text("%s: first command done after %" PRIu64 " cycles;", name_.c_str(), done_);
+        format("%s: first command done after %" PRIu64 " cycles;", name_.c_str(), done_);
     for (const auto& entry : spans_) {
-      line += text(" %s at %" PRIu64 " offsets from %" PRIu64 " to %" PRIu64 ";",
-                   entry.first.c_str(), entry.second.count, entry.second.first, entry.second.last);
+      line += format(" %s at %" PRIu64 " offsets from %" PRIu64 " to %" PRIu64 ";",
+                     entry.first.c_str(), entry.second.count, entry.second.first, entry.second.last);
     }
     if (free_.empty()) {
       line += " every outcome fixed by the status reads";
     } else {
-      line += text(" open at offsets %" PRIu64 " to %" PRIu64, *free_.begin(), *free_.rbegin());
+      line += format(" open at offsets %" PRIu64 " to %" PRIu64, *free_.begin(), *free_.rbegin());
     }
     env_.note(line);
   }
@@ -387,8 +377,8 @@ void load_then_zeroize(Env& env, bool key256, Wrap wrap, bool other) {
   };
   uint64_t done = solo(env, load_of(prepare()));
   check_and_empty(env, slots);
-  Sweep sweep(env, text("load (%s, XTS-AES-%d) then zeroize of %s", wrap_name(wrap),
-                        key256 ? 256 : 128, other ? "another slot" : "its slot"),
+  Sweep sweep(env, format("load (%s, XTS-AES-%d) then zeroize of %s", wrap_name(wrap),
+                          key256 ? 256 : 128, other ? "another slot" : "its slot"),
               done);
   for (uint64_t offset : offsets(done)) {
     LoadCmd load = prepare();
@@ -412,9 +402,9 @@ void zeroize_then_load(Env& env, bool key256, bool valid_before, bool other) {
   prepare();
   const uint64_t done = solo(env, zeroize_of(kSlotA));
   check_and_empty(env, slots);
-  Sweep sweep(env, text("zeroize of %s slot then load (XTS-AES-%d) of %s",
-                        valid_before ? "a valid" : "an empty", key256 ? 256 : 128,
-                        other ? "another slot" : "its slot"),
+  Sweep sweep(env, format("zeroize of %s slot then load (XTS-AES-%d) of %s",
+                          valid_before ? "a valid" : "an empty", key256 ? 256 : 128,
+                          other ? "another slot" : "its slot"),
               done);
   for (uint64_t offset : offsets(done)) {
     LoadCmd load = prepare();
@@ -438,7 +428,7 @@ void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap ref
       const uint32_t got = env.load_wrapped(kSlotA, bad.command256, bad.wrapped,
                                             static_cast<uint32_t>(bad.wrapped.size()));
       env.check(got == want,
-                text("refused load of slot %u: result %u, expected %u", kSlotA, got, want));
+                format("refused load of slot %u: result %u, expected %u", kSlotA, got, want));
     }
     LoadCmd load = make_load(env, kSlotA, key256, first_wrap);
     stage(env, load);
@@ -446,10 +436,10 @@ void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap ref
   };
   const uint64_t done = solo(env, load_of(prepare()));
   check_and_empty(env, slots);
-  std::string name = text("load (%s, XTS-AES-%d) then load of %s", wrap_name(first_wrap),
-                          key256 ? 256 : 128, other ? "another slot" : "the same slot");
+  std::string name = format("load (%s, XTS-AES-%d) then load of %s", wrap_name(first_wrap),
+                            key256 ? 256 : 128, other ? "another slot" : "the same slot");
   if (refused != Wrap::Good) {
-    name += text(" after a settled load refused for %s", wrap_name(refused));
+    name += format(" after a settled load refused for %s", wrap_name(refused));
   }
   Sweep sweep(env, name, done);
   for (uint64_t offset : offsets(done)) {
@@ -490,7 +480,7 @@ void kek_edge(Env& env, bool fall, int64_t shift, Sweep& sweep) {
   for (size_t i = 0; i < 2; i++) {
     branches[i].model.set_kek(env.kek().data(), i == 0);
     const sj::ApbExpect e = branches[i].model.write(sj::reg::kSlotCmd, load.word(), 0xF);
-    if (e.slverr != op.slverr) drop(branches[i], text("PSLVERR %d on the load", op.slverr));
+    if (e.slverr != op.slverr) drop(branches[i], format("PSLVERR %d on the load", op.slverr));
     branches[i].model.set_kek(env.kek().data(), !fall);
   }
   if (shift <= 0) drop(branches[fall ? 0 : 1], "rot_kek_valid changed at or before the write");
@@ -498,8 +488,8 @@ void kek_edge(Env& env, bool fall, int64_t shift, Sweep& sweep) {
   PairResult result;
   result.slverr = op.slverr;
   judge(env, branches, slots,
-        text("rot_kek_valid %s %" PRId64 " cycles after the load write", fall ? "falls" : "rises",
-             shift),
+        format("rot_kek_valid %s %" PRId64 " cycles after the load write", fall ? "falls" : "rises",
+               shift),
         result);
   env.rd(sj::reg::kStatus);
   sweep.add(static_cast<uint64_t>(shift + 8), result);
@@ -556,10 +546,10 @@ void after_reset(Env& env, uint64_t load_done) {
                                            : zeroize_of(kSlotA);
     PairResult result = run_pair(env, first_cmd, second_cmd, 3, slots,
                                  "first slot commands after km_ready", true);
-    env.note(text("at km_ready, %s then %s of %s: %s%s", pair.zeroize_first ? "zeroize" : "load",
-                  second_cmd.load ? "load" : "zeroize",
-                  pair.other ? "another slot" : "the same slot", result.outcome.c_str(),
-                  result.slverr ? " (PSLVERR)" : ""));
+    env.note(format("at km_ready, %s then %s of %s: %s%s", pair.zeroize_first ? "zeroize" : "load",
+                    second_cmd.load ? "load" : "zeroize",
+                    pair.other ? "another slot" : "the same slot", result.outcome.c_str(),
+                    result.slverr ? " (PSLVERR)" : ""));
     commit_namespaces(env);
     check_and_empty(env, slots);
   }
@@ -599,8 +589,8 @@ void key_commands_meet(Env& env) {
   const uint64_t load_done = solo(env, load_of(probe));
   check_and_empty(env, {kSlotA});
   for (bool fall : {true, false}) {
-    Sweep sweep(env, text("rot_kek_valid %s around a load (offset 8 is the write)",
-                          fall ? "falling" : "rising"),
+    Sweep sweep(env, format("rot_kek_valid %s around a load (offset 8 is the write)",
+                            fall ? "falling" : "rising"),
                 load_done);
     for (int64_t shift = -3; shift <= 3; shift++) kek_edge(env, fall, shift, sweep);
     kek_edge(env, fall, static_cast<int64_t>(load_done / 2), sweep);
