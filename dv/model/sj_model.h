@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/sj_desc_check.h"
 #include "sj_crypto.h"
 
 namespace sj {
@@ -178,6 +179,20 @@ struct NsConfig {
   uint32_t cfg_word() const {
     return (rotate ? 1u : 0u) | (limit44 ? 2u : 0u) | ((base & 0xFFu) << 8) |
            (((modulus - 1) & 0xFu) << 16) | ((shift & 0x3Fu) << 24);
+  }
+
+  void set_cfg_word(uint32_t word) {
+    rotate = (word & 1u) != 0;
+    limit44 = (word & 2u) != 0;
+    base = (word >> 8) & 0xFFu;
+    modulus = ((word >> 16) & 0xFu) + 1;
+    shift = (word >> 24) & 0x3Fu;
+  }
+
+  // Wide, so that no result wraps into the slot range
+  u128 slot_of(uint64_t unit) const {
+    if (rotate) return u128(base) + unit % modulus;
+    return u128(base) + (unit >> shift) - (first >> shift);
   }
 };
 
@@ -373,12 +388,8 @@ class Model {
     std::vector<std::pair<size_t, uint32_t>> pending;
     auto flush = [&]() {
       if (pending.empty()) return;
-      UnitState& u = c.cur;
-      size_t len = (static_cast<size_t>(pending.back().second) + 1) * kBlockBytes;
-      Bytes result(len);
-      if (!xts_unit(u.key256, u.key.data(), u.n, c.dir != 0, u.in.data(), result.data(), len)) {
-        std::fprintf(stderr, "model: OpenSSL XTS failed\n");
-      }
+      const size_t len = (static_cast<size_t>(pending.back().second) + 1) * kBlockBytes;
+      const Bytes result = unit_output(c.cur, c.dir != 0, len);
       for (auto& p : pending) {
         std::memcpy(&out.data[p.first], &result[static_cast<size_t>(p.second) * kBlockBytes],
                     kBlockBytes);
@@ -432,11 +443,7 @@ class Model {
         if (fail) {
           append(nullptr, kBlockBytes + len, true);
         } else {
-          Bytes result(unit_bytes);
-          if (!xts_unit(u.key256, u.key.data(), u.n, c.dir != 0, u.in.data(), result.data(),
-                        unit_bytes)) {
-            std::fprintf(stderr, "model: OpenSSL XTS failed\n");
-          }
+          const Bytes result = unit_output(u, c.dir != 0, unit_bytes);
           append(&result[unit_bytes - kBlockBytes - len], kBlockBytes + len, false);
         }
         c.held = false;
@@ -508,24 +515,20 @@ class Model {
         if (!stage_.irq_enable_known) e.mask = 0;
         break;
       case reg::kNsSel:
-        e.data = stage_.ns_sel & 0x1Fu;
-        if (!stage_.known[0]) e.mask = 0;
+        read_staged(e, ns_sel, 0);
         break;
       case reg::kNsCfg:
-        e.data = stage_.cfg & 0x3F0FFF03u;
-        if (!stage_.known[1]) e.mask = 0;
+        read_staged(e, stage_.cfg & 0x3F0FFF03u, 1);
         break;
       case reg::kNsUnit:
-        e.data = stage_.unit & 0x1FFFFFFu;
-        if (!stage_.known[2]) e.mask = 0;
+        read_staged(e, stage_.unit & 0x1FFFFFFu, 2);
         break;
       case reg::kNsFirstLo:
       case reg::kNsFirstHi:
       case reg::kNsLastLo:
       case reg::kNsLastHi: {
-        uint32_t index = (addr - reg::kNsFirstLo) / 4;
-        e.data = stage_.range[index];
-        if (!stage_.known[3 + index]) e.mask = 0;
+        const uint32_t index = (addr - reg::kNsFirstLo) / 4;
+        read_staged(e, stage_.range[index], 3 + index);
         break;
       }
       case reg::kNsCmd:
@@ -541,8 +544,7 @@ class Model {
         }
         break;
       case reg::kKeyLen:
-        e.data = stage_.key_len & 0x7Fu;
-        if (!stage_.known[7]) e.mask = 0;
+        read_staged(e, stage_.key_len & 0x7Fu, 7);
         break;
       case reg::kSlotCmd:
         e.mask = 0;
@@ -557,8 +559,7 @@ class Model {
         e.mask = zero_busy_ ? ~3u : ~1u;
         break;
       case reg::kSlotSel:
-        e.data = slot_sel;
-        if (!stage_.known[8]) e.mask = 0;
+        read_staged(e, slot_sel, 8);
         break;
       case reg::kSlotState:
         if (slot_sel < build_.num_slots) {
@@ -572,8 +573,7 @@ class Model {
         }
         break;
       case reg::kCtxSel:
-        e.data = ctx_sel;
-        if (!stage_.known[9]) e.mask = 0;
+        read_staged(e, ctx_sel, 9);
         break;
       case reg::kCtxState:
         if (ctx_sel < build_.num_ctx) {
@@ -593,11 +593,9 @@ class Model {
         e.data = global_err_ ? 1u : 0u;
         break;
       default:
-        if (addr >= reg::kKeyWrap0 && addr < reg::kKeyWrap0 + 4 * reg::kKeyWrapWords &&
-            addr % 4 == 0) {
+        if (in_array(addr, reg::kKeyWrap0, reg::kKeyWrapWords)) {
           e.data = 0;
-        } else if (addr >= reg::kCtxErrPend0 &&
-                   addr < reg::kCtxErrPend0 + 4 * reg::kCtxErrPendWords && addr % 4 == 0) {
+        } else if (in_array(addr, reg::kCtxErrPend0, reg::kCtxErrPendWords)) {
           e.data = pend_word((addr - reg::kCtxErrPend0) / 4);
         } else {
           e.mask = 0;
@@ -612,13 +610,6 @@ class Model {
   ApbExpect write(uint32_t addr, uint32_t data, uint32_t strb) {
     ApbExpect e;
     e.mask = 0;
-    auto merge = [strb](uint32_t old_value, uint32_t value) {
-      uint32_t bytes = 0;
-      for (int b = 0; b < 4; b++) {
-        if (strb & (1u << b)) bytes |= 0xFFu << (8 * b);
-      }
-      return (old_value & ~bytes) | (value & bytes);
-    };
     switch (addr) {
       case reg::kId:
       case reg::kBuild:
@@ -634,28 +625,24 @@ class Model {
         if (strb == 0xFu) irq_status_ &= ~(data & 0x1Eu);
         break;
       case reg::kIrqEnable:
-        irq_enable_ = merge(stage_.irq_enable_known ? irq_enable_ : 0, data) & 0x1Fu;
+        irq_enable_ = merge(stage_.irq_enable_known ? irq_enable_ : 0, data, strb) & 0x1Fu;
         if (strb == 0xFu) stage_.irq_enable_known = true;
         break;
       case reg::kNsSel:
-        stage_.ns_sel = merge(stage_.ns_sel, data) & 0x1Fu;
-        stage_.known[0] = stage_.known[0] || strb == 0xFu;
+        write_staged(stage_.ns_sel, data, strb, 0x1Fu, 0);
         break;
       case reg::kNsCfg:
-        stage_.cfg = merge(stage_.cfg, data) & 0x3F0FFF03u;
-        stage_.known[1] = stage_.known[1] || strb == 0xFu;
+        write_staged(stage_.cfg, data, strb, 0x3F0FFF03u, 1);
         break;
       case reg::kNsUnit:
-        stage_.unit = merge(stage_.unit, data) & 0x1FFFFFFu;
-        stage_.known[2] = stage_.known[2] || strb == 0xFu;
+        write_staged(stage_.unit, data, strb, 0x1FFFFFFu, 2);
         break;
       case reg::kNsFirstLo:
       case reg::kNsFirstHi:
       case reg::kNsLastLo:
       case reg::kNsLastHi: {
-        uint32_t index = (addr - reg::kNsFirstLo) / 4;
-        stage_.range[index] = merge(stage_.range[index], data);
-        stage_.known[3 + index] = stage_.known[3 + index] || strb == 0xFu;
+        const uint32_t index = (addr - reg::kNsFirstLo) / 4;
+        write_staged(stage_.range[index], data, strb, 0xFFFFFFFFu, 3 + index);
         break;
       }
       case reg::kNsCmd:
@@ -672,19 +659,16 @@ class Model {
         }
         break;
       case reg::kKeyLen:
-        stage_.key_len = merge(stage_.key_len, data) & 0x7Fu;
-        stage_.known[7] = stage_.known[7] || strb == 0xFu;
+        write_staged(stage_.key_len, data, strb, 0x7Fu, 7);
         break;
       case reg::kSlotCmd:
         e.slverr = slot_command(data, strb);
         break;
       case reg::kSlotSel:
-        stage_.slot_sel = merge(stage_.slot_sel, data) & 0xFFu;
-        stage_.known[8] = stage_.known[8] || strb == 0xFu;
+        write_staged(stage_.slot_sel, data, strb, 0xFFu, 8);
         break;
       case reg::kCtxSel:
-        stage_.ctx_sel = merge(stage_.ctx_sel, data) & 0xFFu;
-        stage_.known[9] = stage_.known[9] || strb == 0xFu;
+        write_staged(stage_.ctx_sel, data, strb, 0xFFu, 9);
         break;
       case reg::kDescErr:
         if ((data & 1u) && strb == 0xFu) {
@@ -697,11 +681,9 @@ class Model {
         if ((data & 1u) && strb == 0xFu) global_err_ = false;
         break;
       default:
-        if (addr >= reg::kKeyWrap0 && addr < reg::kKeyWrap0 + 4 * reg::kKeyWrapWords &&
-            addr % 4 == 0) {
+        if (in_array(addr, reg::kKeyWrap0, reg::kKeyWrapWords)) {
           stage_.wrap[(addr - reg::kKeyWrap0) / 4] = data;
-        } else if (addr >= reg::kCtxErrPend0 &&
-                   addr < reg::kCtxErrPend0 + 4 * reg::kCtxErrPendWords && addr % 4 == 0) {
+        } else if (in_array(addr, reg::kCtxErrPend0, reg::kCtxErrPendWords)) {
           if (strb == 0xFu) {
             uint32_t word = (addr - reg::kCtxErrPend0) / 4;
             for (uint32_t b = 0; b < 32; b++) {
@@ -747,22 +729,6 @@ class Model {
   // Key material of a valid slot, for tests that check a slot by traffic
   const Bytes& slot_key(uint32_t slot) const { return slots_[slot].key; }
 
-  // Descriptor checks 2 to 5 against an enabled entry with these fields
-  static uint32_t entry_code(const Descriptor& d, uint32_t unit_bytes, uint64_t first,
-                             uint64_t last) {
-    const uint32_t full = unit_bytes / kBlockBytes;
-    const bool has_tail = unit_bytes % kBlockBytes != 0;
-    if (d.block > full || (d.block == full && !has_tail)) return kErrBlockRange;
-    // End of the I/O measured from the start of the unit it ends in
-    const uint64_t end = (uint64_t(d.block) * kBlockBytes + d.bytes - 1) % unit_bytes + 1;
-    if (d.block == full || (end >= uint64_t(full) * kBlockBytes && end < unit_bytes)) {
-      return kErrSplitPair;
-    }
-    if (d.unit < first || d.unit > last) return kErrUnitRange;
-    if (end % kBlockBytes != 0 && end != unit_bytes) return kErrUnaligned;
-    return kErrNone;
-  }
-
   // Scoreboard hook for commands that meet traffic. Which pieces a command fails depends on the
   // cycle, so after such an I/O the testbench sets the code it decided the context holds.
   void set_ctx_error(uint32_t ctx, uint32_t code) {
@@ -807,16 +773,8 @@ class Model {
     UnitState cur;
   };
 
-  struct NsEntry {
+  struct NsEntry : NsConfig {
     bool enable = false;
-    bool rotate = false;
-    bool limit44 = false;
-    uint32_t base = 0;
-    uint32_t modulus = 1;
-    uint32_t shift = 0;
-    uint32_t unit_bytes = 16;
-    uint64_t first = 0;
-    uint64_t last = 0;
     uint32_t epoch = 0;
   };
 
@@ -865,16 +823,44 @@ class Model {
     if (ctx < build_.num_ctx && err_[ctx] == kErrNone) err_[ctx] = code;
   }
 
+  static uint32_t merge(uint32_t old_value, uint32_t value, uint32_t strb) {
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; b++) {
+      if (strb & (1u << b)) bytes |= 0xFFu << (8 * b);
+    }
+    return (old_value & ~bytes) | (value & bytes);
+  }
+
+  static bool in_array(uint32_t addr, uint32_t base, uint32_t words) {
+    return addr >= base && addr < base + 4 * words && addr % 4 == 0;
+  }
+
+  // A staging register reads as unknown until a write with every strobe
+  void read_staged(ApbExpect& e, uint32_t value, uint32_t known) const {
+    e.data = value;
+    if (!stage_.known[known]) e.mask = 0;
+  }
+
+  void write_staged(uint32_t& field, uint32_t data, uint32_t strb, uint32_t mask,
+                    uint32_t known) {
+    field = merge(field, data, strb) & mask;
+    stage_.known[known] = stage_.known[known] || strb == 0xFu;
+  }
+
+  // OpenSSL XTS over the first len bytes of the unit
+  static Bytes unit_output(const UnitState& u, bool decrypt, size_t len) {
+    Bytes result(len);
+    if (!xts_unit(u.key256, u.key.data(), u.n, decrypt, u.in.data(), result.data(), len)) {
+      std::fprintf(stderr, "model: OpenSSL XTS failed\n");
+    }
+    return result;
+  }
+
   static void fill_failed(ExpectedChunk& out, uint32_t bytes, bool io_end) {
     out.bytes = bytes;
     out.io_end = io_end;
     out.data.assign(bytes, 0);
     out.fail.assign(bytes, 1);
-  }
-
-  uint32_t resolve_slot(const NsEntry& e, uint64_t unit) const {
-    if (e.rotate) return e.base + static_cast<uint32_t>(unit % e.modulus);
-    return static_cast<uint32_t>(e.base + (unit >> e.shift) - (e.first >> e.shift));
   }
 
   // Tweak for a unit as the tweak generator makes it
@@ -897,7 +883,7 @@ class Model {
       snap.code = kErrScope;
       return snap;
     }
-    uint32_t slot = resolve_slot(e, unit);
+    const uint32_t slot = static_cast<uint32_t>(e.slot_of(unit));
     if (slot >= build_.num_slots || !slots_[slot].valid || slots_[slot].closing) {
       snap.code = kErrSlot;
       return snap;
@@ -934,7 +920,8 @@ class Model {
   uint32_t descriptor_code(const Descriptor& d) const {
     if (d.ns >= build_.num_ns || !ns_[d.ns].enable) return kErrNsDisabled;
     const NsEntry& e = ns_[d.ns];
-    const uint32_t code = entry_code(d, e.unit_bytes, e.first, e.last);
+    const uint32_t code =
+        sj_desc::entry_code(d.unit, d.block, d.bytes, e.unit_bytes, e.first, e.last);
     if (code != kErrNone) return code;
     if (d.block != 0 && !jump_built) return kErrJumpMissing;
     return kErrNone;
@@ -945,11 +932,7 @@ class Model {
     if (ns >= build_.num_ns) return kCommitIndex;
     if (ns_[ns].enable) return kCommitEnabled;
     NsEntry e;
-    e.rotate = (stage_.cfg & 1u) != 0;
-    e.limit44 = (stage_.cfg & 2u) != 0;
-    e.base = (stage_.cfg >> 8) & 0xFFu;
-    e.modulus = ((stage_.cfg >> 16) & 0xFu) + 1;
-    e.shift = (stage_.cfg >> 24) & 0x3Fu;
+    e.set_cfg_word(stage_.cfg);
     e.unit_bytes = stage_.unit & 0x1FFFFFFu;
     e.first = static_cast<uint64_t>(stage_.range[1]) << 32 | stage_.range[0];
     e.last = static_cast<uint64_t>(stage_.range[3]) << 32 | stage_.range[2];

@@ -20,15 +20,6 @@ constexpr uint64_t kExposeMargin = 64;
 // No command runs longer than this, which bounds the search for commands that meet an I/O
 constexpr uint64_t kCommandSpan = 100000;
 
-std::string format(const char* fmt, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(text, sizeof(text), fmt, args);
-  va_end(args);
-  return text;
-}
-
 template <typename Wide>
 void put_bytes(Wide& port, const uint8_t* bytes, size_t n) {
   for (size_t w = 0; w < n / 4; w++) {
@@ -53,6 +44,15 @@ void get_bytes(const Wide& port, uint8_t* bytes, size_t n) {
 #define OUT_PORT(dir, field) ((dir) == kEnc ? top_->enc_out_##field : top_->dec_out_##field)
 
 const char* dir_name(int dir) { return dir == kEnc ? "enc" : "dec"; }
+
+std::string format(const char* fmt, ...) {
+  char text[768];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  return text;
+}
 
 sj::Descriptor make_desc(uint32_t ctx, int dir, uint32_t ns, uint64_t unit, uint32_t bytes,
                          uint32_t block) {
@@ -101,6 +101,18 @@ sj::NsConfig rotation_ns(uint32_t base, uint32_t modulus, uint32_t unit_bytes, u
   cfg.last = last;
   cfg.limit44 = limit44;
   return cfg;
+}
+
+uint32_t random_io_bytes(Env& env, uint32_t unit_bytes, uint32_t block, uint32_t units,
+                         int end_chance) {
+  const uint32_t full = unit_bytes / 16;
+  const uint32_t last_free = unit_bytes % 16 != 0 ? full - 1 : full;
+  const uint32_t low = units > 1 ? 1 : block + 1;
+  uint32_t end = unit_bytes;
+  if (env.chance(end_chance) && low <= last_free) {
+    end = 16 * static_cast<uint32_t>(env.rand_range(low, last_free));
+  }
+  return (units - 1) * unit_bytes + end - 16 * block;
 }
 
 RoundtripScopes start_roundtrip(Env& env, uint32_t rotation_unit_bytes,
@@ -1380,13 +1392,7 @@ void Env::resolve_units(IoTrack& io) {
   if (desc.bytes > first_len) units += (desc.bytes - first_len + unit_bytes - 1) / unit_bytes;
   units = std::min<uint64_t>(units, 1u << 20);
   for (uint64_t k = 0; k < units; k++) {
-    const uint64_t n = desc.unit + k;
-    sj::u128 slot;
-    if (io.cfg.rotate) {
-      slot = sj::u128(io.cfg.base) + n % io.cfg.modulus;
-    } else {
-      slot = sj::u128(io.cfg.base) + (n >> io.cfg.shift) - (io.cfg.first >> io.cfg.shift);
-    }
+    const sj::u128 slot = io.cfg.slot_of(desc.unit + k);
     io.unit_slots.push_back(slot < build_.num_slots ? static_cast<uint32_t>(slot) : UINT32_MAX);
   }
 }
@@ -1438,7 +1444,8 @@ void Env::follow_outcomes(uint32_t ctx, IoTrack& io, const sj::DescOutcome& outc
       continue;
     }
     const sj::NsConfig& cfg = history[i - 1].cfg;
-    uint32_t code = sj::Model::entry_code(d, cfg.unit_bytes, cfg.first, cfg.last);
+    uint32_t code =
+        sj_desc::entry_code(d.unit, d.block, d.bytes, cfg.unit_bytes, cfg.first, cfg.last);
     if (code == sj::kErrNone && d.block != 0 && !model_.jump_built) code = sj::kErrJumpMissing;
     add(code == sj::kErrNone && cfg.unit_bytes % 16 != 0, code == sj::kErrNone, cfg, code);
   }
