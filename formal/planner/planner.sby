@@ -5,17 +5,19 @@ control default
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 9
 cover: mode cover
 cover: depth 14
 control: mode bmc
 control: depth 12
 control: skip 9
 control: expect fail
-timeout 600
+timeout 900
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+control: smtbmc yices
 
 [script]
 # Short package, as in every unit job, so the contracts compose
@@ -28,7 +30,7 @@ control: !sed -e 's/seg.hold       = held_here;/seg.hold       = 1'"'"'b0;/' rtl
 control: !test "$(grep -c "seg.hold       = 1'b0;" sj_planner_seg_fv.sv)" = 1
 bmc: !cp rtl/ctx/sj_planner_seg.sv sj_planner_seg_fv.sv
 cover: !cp rtl/ctx/sj_planner_seg.sv sj_planner_seg_fv.sv
-read_slang -I rtl/chk --top sj_planner_fv sj_pkg_fv.sv rtl/common/sj_skid.sv rtl/common/sj_ready_skid.sv rtl/common/sj_head_fifo.sv rtl/common/sj_fifo.sv rtl/common/sj_ram_1r1w.sv rtl/common/sj_rec_wbuf.sv sj_planner_seg_fv.sv rtl/ctx/sj_planner_count.sv rtl/ctx/sj_planner.sv rtl/chk/sj_seg_contract.sv rtl/chk/sj_eg_hdr_contract.sv planner/sj_planner_fv.sv
+read_slang -I rtl/chk --top sj_planner_fv sj_pkg_fv.sv rtl/common/sj_skid.sv rtl/common/sj_ready_skid.sv rtl/common/sj_head_fifo.sv rtl/common/sj_fifo.sv rtl/common/sj_ram_1r1w.sv rtl/common/sj_rec_wbuf.sv sj_planner_seg_fv.sv rtl/ctx/sj_planner_count.sv rtl/ctx/sj_planner.sv rtl/chk/sj_hdr_contract.sv rtl/chk/sj_seg_contract.sv rtl/chk/sj_eg_hdr_contract.sv planner/sj_planner_fv.sv
 prep -top sj_planner_fv
 memory_map
 opt -fast

@@ -1,23 +1,24 @@
-// Formal harness for the encrypt planner at four contexts. Headers, context
-// bits and plan records of accepted descriptors come in free under the rules
-// of ingress and intake, and the segment and egress header contracts are
-// asserted on the outputs.
+// Encrypt planner at four contexts, with headers under the ingress header
+// contract and plan records under the intake rules
 module sj_planner_fv
   import sj_pkg::*;
 #(
-    parameter  int UnitBytes  = 0,
-    parameter  bit Eager      = 1'b0,
-    parameter  int Used       = 4,
     localparam int NumCtx     = 4,
     localparam int IndexW     = $clog2(NumCtx),
     localparam int ChunkDepth = 8,
     localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
     localparam int EgBytesW   = ChunkBytesW + 1,
-    localparam int MaxChunk   = 64,
     localparam int MaxIo      = 128
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Stream port of ingress, seen only by the header contract
+    input logic                   s_tvalid,
+    input logic                   s_tready,
+    input logic                   s_tlast,
+    input logic [       CtxW-1:0] s_tuser_ctx,
+    input logic [ChunkBytesW-1:0] s_tuser_bytes,
 
     // Chunk headers
     input logic       hdr_valid,
@@ -56,45 +57,27 @@ module sj_planner_fv
 
   always_comb begin
     assume (rst_n == !start_q);
-    if (accept) begin
-      assume (32'(accept_ctx) < Used);
-    end
-    if (hdr_valid) begin
-      assume (32'(hdr.ctx) < Used || hdr.ctx == CtxW'(NumCtx + 1));
-    end
-    if (Eager) begin
-      assume (seg_ready && eg_ready && twk_ready && !accept_pending);
-      assume (!hdr_valid || (!hdr.bad && hdr.ctx < CtxW'(NumCtx)));
-    end
   end
 
-  // Headers under the ingress rules: held until taken, a bad one is one beat
-  logic hdr_wait_q;
-  chunk_hdr_t hdr_wait_value_q;
+  // Headers as ingress sends them
   logic hdr_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_wait_q <= 1'b0;
-    end else begin
-      hdr_wait_q <= hdr_valid && !hdr_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hdr_wait_value_q <= hdr;
-  end
-
-  always_comb begin
-    if (rst_n && hdr_wait_q) begin
-      assume (hdr_valid && hdr == hdr_wait_value_q);
-    end
-    if (hdr_valid) begin
-      assume (hdr.ctx < CtxW'(NumCtx + 2));
-      assume (hdr.bad ? hdr.bytes == ChunkBytesW'(16) :
-                        hdr.bytes != '0 && hdr.bytes <= ChunkBytesW'(MaxChunk));
-    end
-  end
+  sj_hdr_contract #(
+      .Assume(1'b1),
+      .Lanes (1)
+  ) u_hdr_contract (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tvalid         (s_tvalid),
+      .s_tready         (s_tready),
+      .s_tlast          (s_tlast),
+      .s_tuser_ctx      (s_tuser_ctx),
+      .s_tuser_bytes    (s_tuser_bytes),
+      .ing_ctx_hdr_valid(hdr_valid),
+      .ctx_ing_hdr_ready(hdr_ready),
+      .ing_ctx_hdr      (hdr),
+      .hdr_pending      ()
+  );
 
   // Intake: context bits and the plan record of an accepted descriptor. The
   // record waits in one register until the planner takes it, as in intake.
@@ -123,9 +106,6 @@ module sj_planner_fv
   always_comb begin
     if (accept) begin
       assume (accept_unit_bytes >= UnitBytesW'(16) && accept_unit_bytes <= UnitBytesW'(48));
-      if (UnitBytes != 0) begin
-        assume (accept_unit_bytes == UnitBytesW'(UnitBytes));
-      end
       assume (accept_bytes != '0 && accept_bytes <= IoBytesW'(MaxIo));
       if (!accept_failed) begin
         assume (UnitBytesW'({accept_block, 4'b0000}) + UnitBytesW'(16) <= accept_unit_bytes);
