@@ -211,12 +211,13 @@ the tasks that are not default come from earlier runs.
      - 46 s
    * - ``planner``
      - ``sj_planner`` of the write direction, ``NumCtx`` 4, short package,
-       plan records written by the harness
-     - ``smtbmc yices``
-     - pass, bounded at 8 cycles from reset. The cover reaches a tail in a
+       chunk headers under ``sj_hdr_contract``, plan records written by the
+       harness
+     - ``abc bmc3``, and ``smtbmc yices`` for the cover and control
+     - pass, bounded at 9 cycles from reset. The cover reaches a tail in a
        chunk of its own after another context's chunk at step 13, and the
        control copy fails at step 9.
-     - 16 s
+     - 2 min 16 s
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package
      - ``abc bmc3``
@@ -678,8 +679,11 @@ and ``sj_planner_count``, encrypt direction) at ``NumCtx`` 4 on the short
 package. The harness ``formal/planner/sj_planner_fv.sv`` drives the chunk
 header port, the context bits, the plan record of each accepted descriptor and
 the ready of the three output ports freely, and asserts the segment and egress
-header contracts on the outputs. The segment port is qualified as in
-``sj_top``, so a segment leaves only once its egress header has been taken.
+header contracts on the outputs. The chunk headers are constrained by the
+ingress header contract ``sj_hdr_contract`` with ``Assume`` set to 1. Its
+stream port inputs are free inputs of the harness that only the contract
+sees. The segment port is qualified as in ``sj_top``, so a segment leaves
+only once its egress header has been taken.
 
 Contracts
 ~~~~~~~~~
@@ -789,45 +793,82 @@ cover statements stay in the harness.
 What the proof assumes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Descriptor intake is not part of the job. The harness writes a plan record
+The chunk headers are assumed through ``sj_hdr_contract``, the contract that
+the ``ingress`` job asserts. A header is taken only after its chunk has
+started on the stream port and in the order of the chunks there, stays on
+the port until it is taken, and carries 1 to 4096 bytes, or 16 when ``bad``.
+At most four headers are owed. The context is any 8-bit value, so contexts
+at and above ``NumCtx`` reach the planner too.
+
+Descriptor intake is not part of the job, and its plan records are still
+written by harness rules, not by a contract. The harness writes a plan record
 the way intake does: a unit size of 16 to 48 bytes, an I/O of 1 to 128 bytes
 from block ``j``, units 0 to 255 and either a failed record (no tail) or one
 whose layout intake accepts, which ends on a block boundary before its last
 unit's held block or at the end of a unit. A context becomes busy with its
 descriptor, is setup-pending for a free time, and is freed once its I/O has
-ended (at any time for the other direction). Headers stay until taken, name
-a context below 6, and carry 1 to 64 bytes, or 16 when ``bad``, which are the
-chunk header contract's rules with a shorter chunk. The ready inputs are
-free.
+ended (at any time for the other direction). The ready inputs are free.
+
+The plan record contract of intake (``sj_plan_contract``) was not assumed
+here. It allows unit sizes up to 2^24 bytes, any unit number and any I/O
+length, and it states the end of the I/O through a shift-subtract remainder
+over the whole byte span, all of which would make every step of the planner
+proof much harder. Nor does it say that this direction frees a context only
+after its I/O has ended, which the harness needs and which comes from
+egress, not from intake.
 
 Results
 ~~~~~~~
 
-The job has three default tasks. ``bmc`` checks both contracts for 8 cycles
-from reset with ``smtbmc yices``, in 74 seconds alone and 150 seconds beside
-the other two tasks on a loaded machine. The first segment of a chunk of a
-context's I/O can leave at step 7, so the bound covers each context's first
-segments only. ``cover`` reaches, within 14 steps, a chunk with two units
+The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
+from reset (steps 0 to 8) with ``abc bmc3``. Frame 8 alone took 100 to 360
+seconds depending on the load of the machine, and the task took 2 min 17 s
+in the last run. Step 8 is the first step in which a ``tq_pop`` segment can
+leave, so the bound now includes the second unit of an I/O, but no held
+block and no tail. ``cover`` reaches, within 14 steps, a chunk with two units
 (step 6), a header with ``io_end`` (step 6), a ``tq_pop`` segment (step 8), a
 held block (step 9), an overrun cut after a held block (step 10) and the hard
 case, a chunk whose segment holds a block, then another context's chunk, then
 the first context's chunk with nothing but the tail (step 13). ``control``
 runs on a copy of ``sj_planner_seg`` whose segments never carry ``hold``,
 checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as expected.
-With two tasks at a time the whole job took 2 min 31 s.
+With two tasks at a time the whole job took 2 min 16 s on a loaded machine.
 
-The bound falls far short of the hard case, because step 8 is where every
-solver stalls. With ``smtbmc yices`` step 7 takes about 50 seconds and step 8
-did not finish in 34 minutes.
-``smtbmc bitwuzla`` sat in step 8 for 4 minutes and ``abc bmc3`` in frame 8
-for 2 minutes before we stopped them. The byte count alone, a fixed unit size
-of 24 or 32 bytes, or two contexts with every ready high and no ``bad``
-header did not get past step 8 either. Chunk order and context alone passed
-step 8 in 12 seconds. ``abc pdr`` stalled near frame 9 with every property,
-and ran 10 minutes near frame 6 without a proof with the order properties
-only. An unbounded proof needs helper assertions that tie the plan records
-in the record buffer and in the read, hold and cut stages, and the segments
-in the segment queue, to the contract's places. These are not written yet.
+Step 8 is where the SMT solvers stall. ``smtbmc yices`` checks steps 0 to 7
+in a few seconds. In step 8 ``smtbmc boolector`` sat for 5 minutes and
+``smtbmc --syn yices`` for 11 minutes before we stopped them, and neither
+the segment properties alone nor the egress header properties alone got
+through it in a minute. With the harness's earlier header rules ``smtbmc
+yices`` did not finish step 8 in 34 minutes and ``smtbmc bitwuzla`` sat in it
+for 4 minutes.
+
+The proof is not unbounded. Two attempts at k-induction (``smtbmc yices``,
+depth 2) were made with helper assertions, and neither closed. The first
+tied every chunk between the header port and its last segment to one stage
+of the planner in the order of the segment contract's chunk queue: the
+header skid entry, the read, hold and cut stages and the segment queue, with
+their contexts, byte counts and the bytes still to come, and the egress
+headers in the queue and ahead of their segment to the egress header
+contract's count. The induction then failed on ``seg_unit_begin`` of a
+segment that had waited in the segment queue. The second added the plan
+records: the youngest write-buffer entry over the RAM word, the held read of
+the record buffer, and the records of the hold and cut stages equal to the
+context's place when no segment of the context is between the cut stage and
+the port. It failed on ``seg_chunk_last`` and ``seg_bytes_in_place`` for a
+segment that came out of the queue, and several of the structural helpers
+were not inductive either.
+
+The invariant these attempts lack is that every segment in the segment queue,
+and the next segment of the cut stage, is the one the segment contract
+expects from the context's place moved on over the segments ahead of it, and
+that the record of the cut stage is that moved-on place. The contract works
+out the expected segment and the next place only for the segment on the
+port, so the harness would need that logic as a function it can apply up to
+four times. A second invariant is needed for the egress header of a chunk
+that is cut in part: its count must equal the bytes already counted plus
+what the rest of the chunk will bring, which for a chunk of a stealing I/O
+is the result of ``sj_planner_count``. With these the per-context records
+can then be tied to the places as in the second attempt.
 
 In the top-level builds both contracts are asserted in both directions. All
 46 tests of the small build in the test list pass with them (seed 1), and so
@@ -842,10 +883,11 @@ Not covered
 - descriptor intake and its plan record (the harness writes the record)
 - the decrypt planner, which differs only in the direction it classifies
   and puts in tweak requests
-- chunks above 64 bytes and I/Os above 128 bytes
+- I/Os above 128 bytes and unit sizes above 48 bytes
 - a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
   only the top-level ``scopes`` test reaches
-- anything past 8 cycles from reset in the proof
+- anything past 9 cycles from reset in the proof, which includes every held
+  block and tail
 
 Sequencer
 ---------
