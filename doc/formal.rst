@@ -217,7 +217,7 @@ the tasks that are not default come from earlier runs.
      - pass, bounded at 9 cycles from reset. The cover reaches a tail in a
        chunk of its own after another context's chunk at step 13, and the
        control copy fails at step 9.
-     - 2 min 16 s
+     - 1 min 48 s
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package
      - ``abc bmc3``
@@ -821,18 +821,19 @@ Results
 ~~~~~~~
 
 The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
-from reset (steps 0 to 8) with ``abc bmc3``. Frame 8 alone took 100 to 360
-seconds depending on the load of the machine, and the task took 2 min 17 s
-in the last run. Step 8 is the first step in which a ``tq_pop`` segment can
-leave, so the bound now includes the second unit of an I/O, but no held
-block and no tail. ``cover`` reaches, within 14 steps, a chunk with two units
-(step 6), a header with ``io_end`` (step 6), a ``tq_pop`` segment (step 8), a
-held block (step 9), an overrun cut after a held block (step 10) and the hard
+from reset (steps 0 to 8) with ``abc bmc3`` in 1 min 48 s. Frame 8 alone
+takes 90 to 360 seconds depending on the load of the machine, and frame 9
+did not finish in 14 minutes, so a deeper bound does not fit the budget.
+Step 8 is the first step in which a ``tq_pop`` segment can leave, so the
+bound includes the second unit of an I/O, but no held block and no tail.
+``cover`` reaches, within 14 steps, a chunk with two units (step 6), a header
+with ``io_end`` (step 6), a ``tq_pop`` segment (step 8), a held block (step
+9), an overrun cut after a held block (step 10) and the hard
 case, a chunk whose segment holds a block, then another context's chunk, then
 the first context's chunk with nothing but the tail (step 13). ``control``
 runs on a copy of ``sj_planner_seg`` whose segments never carry ``hold``,
 checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as expected.
-With two tasks at a time the whole job took 2 min 16 s on a loaded machine.
+With two tasks at a time the whole job took 1 min 48 s on a loaded machine.
 
 Step 8 is where the SMT solvers stall. ``smtbmc yices`` checks steps 0 to 7
 in a few seconds. In step 8 ``smtbmc boolector`` sat for 5 minutes and
@@ -856,7 +857,8 @@ the record buffer, and the records of the hold and cut stages equal to the
 context's place when no segment of the context is between the cut stage and
 the port. It failed on ``seg_chunk_last`` and ``seg_bytes_in_place`` for a
 segment that came out of the queue, and several of the structural helpers
-were not inductive either.
+were not inductive either. The helpers were checked from reset for two steps
+only, and neither set is in the job.
 
 The invariant these attempts lack is that every segment in the segment queue,
 and the next segment of the cut stage, is the one the segment contract
