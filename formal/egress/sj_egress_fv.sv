@@ -5,6 +5,7 @@ module sj_egress_fv
     parameter  int Mode         = 0,
     parameter  int Pick         = 0,
     localparam int Lanes        = 1,
+    localparam int NumCtx       = 4,
     localparam int BeatBytes    = Lanes * BlockW / 8,
     localparam int BlockBytes   = BlockW / 8,
     localparam int CreditW      = $clog2(Lanes + 1),
@@ -15,18 +16,23 @@ module sj_egress_fv
     localparam int TotalW       = 16,
     localparam int MaxHeldBytes = (EgressDepth + 4) * BlockBytes
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             seq_eg_valid,
-    input seq_piece_t       seq_eg_piece,
-    input logic             cts_eg_valid,
-    input out_piece_t       cts_eg_piece,
-    input logic             ctx_eg_hdr_valid,
-    input eg_hdr_t          ctx_eg_hdr,
-    input logic             m_tready,
-    input logic             pick,
-    input logic       [3:0] pick_byte,
-    input logic       [7:0] pick_value
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    seq_eg_valid,
+    input seq_piece_t              seq_eg_piece,
+    input logic                    cts_eg_valid,
+    input out_piece_t              cts_eg_piece,
+    input logic                    ctx_eg_hdr_valid,
+    input eg_hdr_t                 ctx_eg_hdr,
+    input logic                    cts_seq_credit,
+    input logic                    cts_seq_recomb_valid,
+    input logic                    seq_cts_recomb_ready,
+    input logic       [BlockW-1:0] cts_seq_recomb_block,
+    input logic                    cts_seq_recomb_fail,
+    input logic                    m_tready,
+    input logic                    pick,
+    input logic       [       3:0] pick_byte,
+    input logic       [       7:0] pick_value
 );
 
   logic [     CreditW-1:0] eg_seq_credit;
@@ -98,6 +104,85 @@ module sj_egress_fv
       .credit_owed  (owed)
   );
 
+  // Neighbours' contracts, assumed. The stealing unit's recombined block and
+  // held-block credit are free inputs here, constrained only by its contract,
+  // because the sequencer's credit bound counts that credit.
+  logic cm_waiting;
+
+  sj_piece_contract #(
+      .Assume     (1'b1),
+      .Lanes      (Lanes),
+      .NumCtx     (NumCtx),
+      .PlaceW     (4),
+      .PieceCountW(4)
+  ) u_piece_contract (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_cts_valid (seq_eg_valid),
+      .seq_cts_piece (seq_eg_piece),
+      .eg_seq_credit (eg_seq_credit),
+      .cts_seq_credit(cts_seq_credit),
+      .track_valid   (1'b0),
+      .track_ctx     ('0),
+      .track_piece   ('0),
+      .track_offset  ('0),
+      .track_plain   ('0),
+      .piece_place   (),
+      .piece_index   (),
+      .piece_held    (),
+      .outstanding   ()
+  );
+
+  sj_recomb_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_recomb_contract (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_cts_valid       (seq_eg_valid),
+      .seq_cts_piece       (seq_eg_piece),
+      .cts_seq_recomb_valid(cts_seq_recomb_valid),
+      .seq_cts_recomb_ready(seq_cts_recomb_ready),
+      .cts_seq_recomb_block(cts_seq_recomb_block),
+      .cts_seq_recomb_fail (cts_seq_recomb_fail),
+      .cts_seq_credit      (cts_seq_credit),
+      .recomb_waiting      ()
+  );
+
+  sj_cm_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .NumCtx(NumCtx)
+  ) u_cm_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_cts_valid(seq_eg_valid),
+      .seq_cts_piece(seq_eg_piece),
+      .cts_eg_valid (cts_eg_valid),
+      .cts_eg_piece (cts_eg_piece),
+      .cm_waiting   (cm_waiting)
+  );
+
+  // The planner's chunk inputs are not seen here, so only the port rules of
+  // the header contract apply
+  sj_eg_hdr_contract #(
+      .Assume(1'b1),
+      .Chunks(1'b0)
+  ) u_eg_hdr_contract (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_valid     (ctx_eg_hdr_valid),
+      .hdr_ready     (eg_ctx_hdr_ready),
+      .hdr           (ctx_eg_hdr),
+      .chunk_begin   (1'b0),
+      .chunk_done    (1'b0),
+      .chunk_ctx     ('0),
+      .chunk_eg_bytes('0),
+      .chunk_io_end  (1'b0),
+      .chunks_open   ('0)
+  );
+
   // Pieces egress keeps. A recombined block C_{m-1} is a whole block that
   // never ends its chunk, and C_m is a piece on its own.
   logic       seq_kept;
@@ -121,8 +206,10 @@ module sj_egress_fv
     end
   end
 
-  // Headers by chunk number. A slot is reused only after EgressHeaderDepth +
-  // EgressDepth newer headers, which the helpers show no live chunk can be.
+  // Headers by chunk number, from the chunk contract's shadow, whose slots
+  // keep their header after its chunk is in. A slot is reused only after
+  // EgressHeaderDepth + EgressDepth newer headers, which the helpers show no
+  // live chunk can be.
   eg_hdr_t              hdr_mem_q   [HdrSlots];
   logic    [  SeqW-1:0] hdr_wr_q;
   logic    [  SeqW-1:0] hdr_count;
@@ -157,23 +244,32 @@ module sj_egress_fv
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (hdr_push) begin
-      hdr_mem_q[hdr_wr_q[HdrPtrW-1:0]] <= ctx_eg_hdr;
-    end
-  end
+  // Chunk framing of the pieces against the headers. No unit proof asserts
+  // this contract, only the top-level builds do.
+  logic [HdrPtrW:0] chunks_open;
+  logic [ChunkBytesW:0] chunk_offset;
 
-  // Planner, sequencer and stealing unit side
+  sj_eg_chunk_contract #(
+      .Assume(1'b1),
+      .Lanes (Lanes),
+      .Depth (HdrSlots)
+  ) u_eg_chunk_contract (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hdr_valid   (ctx_eg_hdr_valid),
+      .hdr_ready   (eg_ctx_hdr_ready),
+      .hdr         (ctx_eg_hdr),
+      .seq_eg_valid(seq_eg_valid),
+      .seq_eg_piece(seq_eg_piece),
+      .cts_eg_valid(cts_eg_valid),
+      .cts_eg_piece(cts_eg_piece),
+      .chunks_open (chunks_open),
+      .chunk_offset(chunk_offset)
+  );
+
   always_comb begin
-    if (rst_n) begin
-      assume (!ctx_eg_hdr_valid || ctx_eg_hdr.bytes != '0);
-      assume (!(cm_in && seq_kept));
-      assume (!piece_in || hdr_count != '0);
-      assume (!piece_in || (piece.bytes != '0 && piece.bytes <= PieceBytesW'(BlockBytes)));
-      assume (!piece_in || piece.ctx == hdr_head.ctx);
-      assume (!piece_in || !piece.chunk_last || in_sum == TotalW'(hdr_head.bytes));
-      assume (!piece_in || piece.chunk_last || in_sum < TotalW'(hdr_head.bytes));
-      assume (32'(owed) + 32'(piece_in) <= EgressDepth);
+    for (int i = 0; i < HdrSlots; i++) begin
+      hdr_mem_q[i] = u_eg_chunk_contract.hdr_q[i];
     end
   end
 
@@ -259,7 +355,7 @@ module sj_egress_fv
       track_chunk_q  <= in_chunk_q;
       track_offset_q <= in_offset_q + TotalW'(pick_byte);
       track_value_q  <= piece.fail ? 8'h00 : pick_value;
-      track_raw_q    <= pick_value;
+      track_raw_q    <= piece.fail ? 8'h00 : pick_value;
       track_fail_q   <= piece.fail;
       track_hdr_q    <= hdr_head;
       track_cm_q     <= cm_in;
@@ -268,11 +364,14 @@ module sj_egress_fv
   end
 
   // Egress never looks at piece data, so one nonzero byte among zeros stands
-  // for any data. This keeps the byte shifters small for the solver.
+  // for any data. This keeps the byte shifters small for the solver. A
+  // failed piece carries zeros by the contracts, so a failed tracked byte is
+  // zero from the input on.
   always_comb begin
     if (rst_n) begin
       assume (pick_value != '0);
-      assume (!piece_in || piece.data == (pick_now ? BlockW'(pick_value) << {pick_byte, 3'b000} : '0));
+      assume (!piece_in || piece.data == ((pick_now && !piece.fail) ?
+          BlockW'(pick_value) << {pick_byte, 3'b000} : '0));
     end
   end
 
@@ -757,7 +856,7 @@ module sj_egress_fv
   logic frame_ok;
   logic data_ok;
 
-  localparam int FrameParts = 16;
+  localparam int FrameParts = 18;
   logic [FrameParts-1:0] frame_parts;
 
   assign frame_parts[0] = ram_count <= HeldW'(EgressDepth) && dut.u_buf.ram_wr_ptr_q == dut.u_buf.ram_rd_ptr_q + SlotW'(ram_count)
@@ -790,6 +889,19 @@ module sj_egress_fv
       && track_offset_q < TotalW'(track_hdr_q.bytes)
       && (tracking_q || (track_chunk_q == out_chunk_q && track_offset_q < out_offset_q)));
   assign frame_parts[15] = 32'(owed) == 32'(shadow_count_q) + 32'(dut.u_buf.credit_q) && (dut.u_buf.credit_q == '0 || group_valid);
+  // Contract shadow state against the credits owed. The sequencer's bound
+  // counts held blocks until the stealing unit's credit and a tail until its
+  // C_m arrives, and egress counts neither.
+  assign frame_parts[16] = 32'(u_piece_contract.outstanding_q) == 32'(owed)
+      + 32'(u_recomb_contract.hold_prev_q) + 32'(cm_waiting || u_cm_contract.due_q)
+      && u_piece_contract.due_q == cm_waiting
+      && !(u_cm_contract.due_q && (cm_waiting || u_recomb_contract.hold_prev_q))
+      && u_piece_contract.recomb_q == u_cm_contract.due_q
+      && (!(cm_waiting || u_cm_contract.due_q) || (u_cm_contract.expect_bytes_q != '0
+          && u_cm_contract.expect_bytes_q < PieceBytesW'(BlockBytes)));
+  assign frame_parts[17] = u_eg_chunk_contract.wr_ptr_q == hdr_wr_q[HdrPtrW-1:0]
+      && u_eg_chunk_contract.rd_ptr_q == in_chunk_q[HdrPtrW-1:0]
+      && 32'(chunks_open) == 32'(hdr_count) && 32'(chunk_offset) == 32'(in_offset_q);
   assign frame_ok = &frame_parts;
 
   localparam int DataParts = 8;
@@ -802,7 +914,7 @@ module sj_egress_fv
   assign data_parts[4] = acc_ok == '1;
   assign data_parts[5] = beat_data_ok == '1;
   assign data_parts[6] = !tracking_q
-      || (track_value_q == (track_fail_q ? 8'h00 : track_raw_q) && track_raw_q != '0);
+      || (track_value_q == track_raw_q && (track_fail_q == (track_raw_q == '0)));
   assign data_parts[7] = !stalled_q || (m_tvalid && word == word_q);
   assign data_ok = &data_parts;
 
