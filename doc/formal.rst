@@ -240,11 +240,13 @@ the tasks that are not default come from earlier runs.
        control copies fail.
      - 18 s
    * - ``egress``
-     - ``sj_egress``, one lane, short package (8 pieces, 4 headers)
-     - ``smtbmc bitwuzla``, induction of depth one split into 26 tasks
+     - ``sj_egress``, one lane, short package (8 pieces, 4 headers), with the
+       piece, recombined block, ``C_m``, egress header and chunk contracts
+       assumed
+     - ``smtbmc bitwuzla``, induction of depth one split into 28 tasks
      - pass, unbounded. The cover reaches a ``C_m`` through the RAM path
-       after interleaved chunks at step 16, and the control copy fails.
-     - 3 min 11 s
+       after interleaved chunks at step 17, and the control copy fails.
+     - 7 min 0 s on the loaded shared machine, not yet in a CI run
    * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
@@ -1489,8 +1491,8 @@ after the egress merge, these top-level tests of the small build pass: ``roundtr
 ``cts_key_contention``, ``cts_errors``, ``errors`` and
 ``reset_mid_traffic``. The large build was not run.
 
-Egress proof and the credit contract
-------------------------------------
+Egress proof and its contracts
+------------------------------
 
 The ``egress`` job proves ``sj_egress`` at one lane on the short package
 (``EgressDepth`` 8, ``EgressHeaderDepth`` 4), with the real merge, egress
@@ -1502,12 +1504,14 @@ Harness and shadow
 ~~~~~~~~~~~~~~~~~~
 
 The harness ``formal/egress/sj_egress_fv.sv`` drives free sequencer pieces,
-C_m and headers under the input rules below, and follows one tracked byte
-with a nonzero value while every other byte of every piece is zero. Egress
-never branches on data, so one marked byte stands for any data. A held block
-or a tail from the sequencer is dropped by the merge and may carry anything.
-A recombined block counts as a full block that never ends its chunk, and C_m
-is a piece of its own.
+C_m and headers, constrained by the contracts of the units that drive them
+(see Assumed contracts), and follows one tracked byte with a nonzero value
+while every other byte of every kept piece is zero. Egress never branches on
+data, so one marked byte stands for any data. A failed piece carries zeros
+by contract, so a failed tracked byte is zero from the input on and the
+proof follows its place and its fail bit. A held block or a tail from the
+sequencer is dropped by the merge. A recombined block counts as a full
+block that never ends its chunk, and C_m is a piece of its own.
 
 For the induction the harness keeps a shadow of every piece between the input
 and the packer's group stage. A shadow entry holds the piece's chunk number,
@@ -1521,6 +1525,20 @@ packer's held bytes start at the current beat of the current chunk, the
 header queue holds the headers from the packer's chunk on, and each skid
 entry holds the beat at its place with its header's sideband. The tracked
 byte sits in exactly the location its place says.
+
+The assumed contracts have shadow state of their own, which is free in the
+first state of a step task, so two more groups of helpers tie it to the
+harness. The first ties the credits. The sequencer's ``outstanding`` count
+in ``sj_piece_contract`` equals the credits egress owes, plus the held block
+of the last cycle whose credit the stealing unit returns now, plus one while
+a tail waits for its C_m. It also keeps the stealing state of the piece and
+C_m contracts in step with each other, and the waiting C_m's byte count
+between 1 and 15. The second ties the pointers, open count and offset of
+``sj_eg_chunk_contract`` to the harness's chunk numbers. The harness reads
+its headers from that contract's shadow, whose slots keep a header after its
+chunk is in. These helpers read the checkers' registers by hierarchical name,
+so a change inside one of those checkers must keep the names or update the
+helpers.
 
 We check every helper slot by slot and location by location. Indexing by
 "the k-th oldest piece" makes the solver rotate the whole shadow through a
@@ -1540,10 +1558,11 @@ Tasks
      - every helper and every port property holds after reset. A reset in
        the middle of a run leads to the same state, because every register
        that is not reset is free in the first state.
-   * - ``frame_*`` (16 tasks)
+   * - ``frame_*`` (18 tasks)
      - one step from any state
-     - one group of frame helpers (positions, counts, headers, credits) holds
-       in the next state of any state that meets all frame helpers
+     - one group of frame helpers (positions, counts, headers, credits,
+       contract state) holds in the next state of any state that meets all
+       frame helpers
    * - ``data_*`` (8 tasks)
      - one step from any state
      - one group of data helpers (the tracked byte and the fail bits) holds in
@@ -1625,44 +1644,116 @@ into both directions of ``sj_top``. It passed in the small top-level tests
 ``roundtrip``, ``cts_roundtrip``, ``interleave``, ``cts_interleave``,
 ``egress_stall`` and ``cts_key_contention``.
 
-Input rules
-~~~~~~~~~~~
+Chunk contract
+~~~~~~~~~~~~~~
 
-The harness still writes its input rules as assumptions. The table gives the
-contract each one comes from.
+Egress takes its headers in order and gives every piece it keeps to the
+oldest header whose chunk is not complete, so it relies on the pieces coming
+chunk by chunk in header order. ``sj_eg_chunk_contract`` states this at the
+egress inputs. It sees the header port and the pieces egress keeps, counted
+as the merge counts them (a recombined block as 16 bytes without
+``chunk_last``, C_m as a piece of its own), and keeps a shadow of the
+headers taken. Its outputs give the number of open chunks and the offset of
+the next piece in the oldest one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Assumption
-     - Source
-   * - a header has a nonzero byte count
-     - ``sj_eg_hdr_contract`` (``eg_hdr_nonzero``)
-   * - C_m never meets a kept sequencer piece in the small build
-     - ``sj_cm_contract`` (``cm_after_recomb``) with ``sj_piece_contract``
-       (``recomb_gap``)
-   * - a piece has 1 to 16 bytes
-     - ``sj_piece_contract`` (``bytes_in_range``), and for C_m
-       ``sj_cm_contract`` (``cm_fields``)
-   * - a piece arrives only while its chunk's header has been taken, carries
-       that header's context, and the pieces of a chunk add up to the
-       header's byte count with ``chunk_last`` on the last one
-     - no single contract. It ties the planner's headers to the sequencer's
-       and the stealing unit's pieces and must come from the composition.
-   * - at most ``EgressDepth`` kept pieces owe a credit, counting the one
-       arriving
-     - ``sj_piece_contract`` (``credit_bound``) bounds the sequencer's own
-       pieces less both credit returns. C_m is not a sequencer piece, so the
-       bound holds for egress only together with the stealing unit's credit
-       rule.
-   * - every byte but the tracked one is zero
-     - harness technique, not a contract
+   * - Property
+     - Meaning
+   * - ``eg_chunk_after_header``
+     - a kept piece arrives only while a header taken in an earlier cycle
+       has an open chunk
+   * - ``eg_chunk_own_ctx``
+     - the piece carries that header's context
+   * - ``eg_chunk_on_count``
+     - the pieces of a chunk add up to the header's byte count, with
+       ``chunk_last`` on the piece that reaches it and on no other
+   * - ``eg_chunk_depth``
+     - no more than ``Depth`` headers (by default twice
+       ``EgressHeaderDepth``) are open at once, so the shadow covers them
+
+No unit proof can assert this contract, because no unit drives both the
+headers and the pieces. ``rtl/chk/sj_egress_contract_bind.sv`` binds it into
+both directions of ``sj_top``, so every top-level test checks it. It passed in
+the small build's ``roundtrip``, ``cts_roundtrip``, ``interleave``,
+``egress_stall``, ``chunk_any_byte``, ``new_io_after_carry``,
+``short_units``, ``errors``, ``reset_mid_traffic``, ``random_start``,
+``cts_units``, ``cts_tails``, ``cts_interleave``, ``cts_errors``,
+``cts_reset_held``, ``bad_chunk_in_steal``, ``zeroize_in_flight``,
+``cts_key_contention``, ``cts_stall_release`` and ``soak_1``. The large
+build was not run with it. We tried to
+derive it in the egress proof from the other contracts' places instead, and
+it does not follow from them, for three reasons:
+
+- ``sj_piece_contract`` gives every piece its place in its context's stream,
+  but puts no rule on ``chunk_last``. It would need ``chunk_last`` on the
+  piece that ends at the chunk's last egress byte, a place the planner
+  fixes, and so would ``sj_group_contract`` before it.
+- ``sj_eg_hdr_contract`` follows the planner's chunks but keeps no place in a
+  context's stream. It would need to give each header the place where its
+  chunk starts in its context's stream, which it can count from the headers
+  themselves.
+- Every contract on the path is stated per context. With the two facts above
+  the byte count and ``chunk_last`` would follow context by context, but the
+  order of the chunks of different contexts, which egress needs because it
+  has one header queue, would not. That needs a chunk number across
+  contexts that the segment, group and piece contracts all carry, or the
+  whole-block order task.
+
+Assumed contracts
+~~~~~~~~~~~~~~~~~
+
+The harness assumes the contracts of its neighbours, each instantiated with
+``Assume`` 1 on the egress inputs. Inputs that a contract needs but egress
+does not see are free inputs of the harness, constrained by nothing but
+their own contract.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Contract
+     - Inputs
+     - What egress takes from it
+   * - ``sj_piece_contract``
+     - ``seq_eg_*``, the unit's ``eg_seq_credit`` and a free
+       ``cts_seq_credit``
+     - 1 to 16 bytes, zeros in a failed piece, a held block, its tail and
+       the recombined block in that order, the empty cycle after a
+       recombined block, and the credit bound
+   * - ``sj_recomb_contract``
+     - the pieces, a free ``cts_seq_credit`` and a free recombined-block
+       handshake
+     - the stealing unit's credit in the cycle after each held block
+       (``credit_after_hold``), which the credit bound counts
+   * - ``sj_cm_contract``
+     - the pieces and ``cts_eg_*``
+     - C_m exactly in the cycle after a recombined block, with its tail's
+       context, byte count and ``chunk_last``, zeros when failed
+   * - ``sj_eg_hdr_contract``, ``Chunks`` 0
+     - ``ctx_eg_hdr*``
+     - a header stays until taken and has a nonzero byte count
+   * - ``sj_eg_chunk_contract``, ``Depth`` 16
+     - the header port, the pieces and ``cts_eg_*``
+     - the chunk framing above
+
+The harness writes none of these rules itself. It has one assumption of its
+own, that every byte but the tracked one is zero, which is the tracking
+technique and not a contract. The bound on the pieces egress holds follows
+from the sequencer's ``credit_bound``: a held block counts there until the
+stealing unit's credit and a tail until its C_m, and egress counts neither,
+so the credits egress owes plus the arriving piece never exceed
+``EgressDepth``. A helper shows this relation in every state.
 
 Results
 ~~~~~~~
 
 All tasks ran with ``smtbmc bitwuzla``, two at a time, as ``formal/run.sh``
-runs them. The whole job took 4 min 35 s of wall time on the shared machine.
+runs them. The whole job took 7 min 0 s of wall time on the shared machine,
+which was loaded with layout runs at the time (load average 9 to 23 on 8
+cores). The first 2 min 38 s of it went to the Yosys runs that prepare the
+30 tasks, one after another, before any solver started. Each task has a
+900-second timeout, which sby counts from the start of the job.
 
 .. list-table::
    :header-rows: 1
@@ -1671,36 +1762,42 @@ runs them. The whole job took 4 min 35 s of wall time on the shared machine.
      - Result
    * - ``base``
      - pass, 3 steps from reset
-   * - ``frame_*``, 16 tasks
-     - pass, each in 5 to 50 s
+   * - ``frame_*``, 18 tasks
+     - pass. ``frame_ends``, ``frame_group`` and ``frame_header`` are the
+       slowest, at 25 to 40 s each.
    * - ``data_*``, 8 tasks
-     - pass. ``data_window`` and ``data_ram`` are the slowest, at about 3 and
-       4 minutes when run alone.
+     - pass. ``data_ram`` and ``data_window`` are the slowest, at 2 min 5 s
+       and 1 min 2 s.
    * - ``ports``
      - pass
    * - ``cover``
      - every cover reached. The hard case (``hard_case_out``) is a tracked
        C_m that went to the RAM because the window was full, leaving in the
        third chunk after chunks of contexts A and B, with the C_m's own
-       context A. It is reached at step 16.
+       context A. With the contracts assumed, the C_m needs a held block,
+       its tail and the recombined block before it, and the hard case is
+       reached at step 17.
    * - ``control``
-     - fails as expected at step 7 (``byte_not_lost``, ``last_on_count``)
+     - fails as expected at step 7 (``byte_in_place``, ``last_on_count``)
 
 Before the split we tried ``abc pdr`` on the harness without helpers (no
 result after 10 minutes, frame 9) and k-induction with all helpers in one
 query (yices, boolector and bitwuzla did not finish the step within 2 to 10
-minutes). BMC is no way out here. It reached only 9 to 10 steps in a few minutes, because
-the solver has to relate byte sums across every frame.
+minutes). BMC is no way out here. It reached only 9 to 10 steps in a few
+minutes, because the solver has to relate byte sums across every frame.
 
 Not covered
 ~~~~~~~~~~~
 
 The proof runs at one lane only. The large build's two-lane merge, with C_m
-on the last lane, is not proved. The depths are those of the short package,
-and the helpers let pointers wrap at their width, so they need power-of-two
-depths (the package's 80 pieces and 16 headers are not proved). The
-unit-level transfer properties stay in the harness. In simulation they are
-checked by ``sj_egress_order_chk`` and ``sj_egress_chk``.
+on the last lane, is not proved. The chunk framing comes from
+``sj_eg_chunk_contract``, which no unit proof asserts (see Chunk contract),
+and the egress header contract is assumed without its chunk rules. The
+depths are those of the short package, and the helpers let pointers wrap at
+their width, so they need power-of-two depths (the package's 80 pieces and
+16 headers are not proved). The unit-level transfer properties stay in the
+harness. In simulation they are checked by ``sj_egress_order_chk`` and
+``sj_egress_chk``.
 
 Bounds and sizes
 ~~~~~~~~~~~~~~~~
