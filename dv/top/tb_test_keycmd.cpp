@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -94,9 +95,26 @@ void drop(Branch& branch, const std::string& why) {
   if (branch.dropped.empty()) branch.dropped = why;
 }
 
+// Which of the two branches the specification gives for a pair
+enum class Pick { Running, Finished, Either };
+
+// Cycles of one pair as the testbench drove and saw them
+struct PairRun {
+  uint64_t first = 0;
+  uint64_t second = 0;
+  uint64_t before = 0;  // first access cycle of the status read ahead of the second write, or 0
+  uint32_t before_value = 0;
+  uint32_t after_value = 0;
+  uint64_t done = UINT64_MAX;  // cycle in which IRQ_STATUS shows the first command done
+  bool slverr = false;
+};
+
+using Rule = std::function<Pick(Env&, const PairRun&)>;
+
 struct PairResult {
   std::string outcome;
-  bool fixed = false;  // the status reads or the outcomes themselves left one choice
+  bool open = false;   // the rule allowed either outcome
+  bool fixed = false;  // the rule, the status reads or the outcomes themselves left one choice
   bool slverr = false;
   uint64_t done = UINT64_MAX;
 };
@@ -115,16 +133,18 @@ void read_slots(Env& env, const std::vector<uint32_t>& slots) {
   }
 }
 
-// Settles both engines and keeps the branches whose status registers match the design
-void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>& slots,
-           const std::string& what, PairResult& result) {
+void settle(Env& env, std::vector<Branch>& branches) {
   env.poll(sj::reg::kLoadStatus, 1, 0, 20000, "the key load");
   env.poll(sj::reg::kZeroStatus, 1, 0, 2000, "the zeroize");
   for (Branch& b : branches) {
     b.model.load_finished();
     if (b.model.zeroize_busy()) b.model.zeroize_finished();
   }
+}
 
+// Keeps the branches whose status registers match the design, once both engines have settled
+void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>& slots,
+           const std::string& what, PairResult& result) {
   // Outcomes that agree on every register and key cannot be told apart, so either is fixed
   bool identical = branches.size() == 2;
   if (identical) {
@@ -143,7 +163,7 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
   }
   size_t live = 0;
   for (const Branch& b : branches) live += b.dropped.empty() ? 1 : 0;
-  result.fixed = live == 1 || identical;
+  result.fixed = branches.size() == 1 || live == 1 || identical;
 
   std::string seen;
   auto compare = [&](uint32_t addr, const char* name) {
@@ -180,18 +200,19 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
   if (kept == nullptr) {
     std::string reasons;
     for (const Branch& b : branches) reasons += "; " + b.name + ": " + b.dropped;
-    env.mismatch(what + ": no outcome the specification allows fits, seen" + seen + reasons);
+    env.mismatch(what + ": " + (branches.size() == 1 ? "the outcome the specification gives"
+                                                      : "no outcome the specification allows") +
+                 " does not fit, seen" + seen + reasons);
     kept = &branches.back();
   }
   result.outcome = kept->name;
   env.model() = kept->model;
 }
 
-// The second command's write completes `offset` cycles after the first one's. A status read
-// directly before and after the second write, where there is room, tells whether the first
-// command was still running at that write.
+// The second command's write completes `offset` cycles after the first one's. From an offset of
+// 6 on, a status read of the first command's slot or load fits in between.
 PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_t offset,
-                    const std::vector<uint32_t>& slots, const std::string& what,
+                    const std::vector<uint32_t>& slots, const std::string& what, const Rule& rule,
                     bool at_ready = false) {
   if (!at_ready) read_slots(env, slots);
   env.wr(sj::reg::kSlotSel, first.slot);
@@ -202,16 +223,21 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
   env.set_cycle_hook([&env, &rise] {
     if (rise == UINT64_MAX && env.top().irq) rise = env.cycle() - 1;
   });
+  PairRun run;
   env.wr(sj::reg::kSlotCmd, first.word);
-  const uint64_t first_write = env.cycle() - 1;
+  run.first = env.cycle() - 1;
   const bool early = offset >= 6;
   env.run(offset - 3 - (early ? 3 : 0));
   const uint32_t status_addr = first.load ? sj::reg::kLoadStatus : sj::reg::kSlotState;
-  const uint32_t before = early ? env.rd_raw(status_addr) : 0;
+  if (early) {
+    run.before = env.cycle() + 1;
+    run.before_value = env.rd_raw(status_addr);
+  }
   const ApbOp op = env.apb(true, sj::reg::kSlotCmd, second.word);
-  const uint64_t second_write = env.cycle() - 1;
-  if (second_write - first_write != offset) env.fail("test setup: second command off its cycle");
-  const uint32_t after = env.rd_raw(status_addr);
+  run.second = env.cycle() - 1;
+  if (run.second - run.first != offset) env.fail("test setup: second command off its cycle");
+  run.after_value = env.rd_raw(status_addr);
+  run.slverr = op.slverr;
 
   std::vector<Branch> branches = {{"running", env.model(), ""}, {"finished", env.model(), ""}};
   if (first.load) {
@@ -223,28 +249,111 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
     const sj::ApbExpect e = b.model.write(sj::reg::kSlotCmd, second.word, 0xF);
     if (e.slverr != op.slverr) drop(b, text("PSLVERR %d on the second command", op.slverr));
   }
-  if (first.load) {
-    if (early && (before & 1u) == 0) drop(branches[0], "LOAD_STATUS idle before the second write");
-    if ((after & 1u) != 0 && (!second.load || op.slverr)) {
+  settle(env, branches);
+  env.set_cycle_hook(nullptr);
+  run.done = rise;
+
+  const Pick pick = rule(env, run);
+  if (pick == Pick::Running) {
+    branches.pop_back();
+  } else if (pick == Pick::Finished) {
+    branches.erase(branches.begin());
+  } else if (first.load) {
+    if (early && (run.before_value & 1u) == 0) {
+      drop(branches[0], "LOAD_STATUS idle before the second write");
+    }
+    if ((run.after_value & 1u) != 0 && (!second.load || op.slverr)) {
       drop(branches[1], "LOAD_STATUS still busy after the second write");
     }
   } else {
-    if (early && (before & 2u) == 0) drop(branches[0], "slot not closing before the second write");
-    if ((after & 2u) != 0) drop(branches[1], "slot still closing after the second write");
+    if (early && (run.before_value & 2u) == 0) {
+      drop(branches[0], "slot not closing before the second write");
+    }
+    if ((run.after_value & 2u) != 0) drop(branches[1], "slot still closing after the second write");
   }
 
   PairResult result;
   result.slverr = op.slverr;
+  result.open = pick == Pick::Either;
   judge(env, branches, slots,
         text("%s, second write %" PRIu64 " cycles after the first (PSLVERR %d, status before "
-             "0x%08x, after 0x%08x)",
-             what.c_str(), offset, op.slverr, before, after),
+             "0x%08x, after 0x%08x, first command done %" PRId64 " cycles after its write)",
+             what.c_str(), offset, op.slverr, run.before_value, run.after_value,
+             rise == UINT64_MAX ? int64_t{-1} : static_cast<int64_t>(rise - run.first)),
         result);
-  env.set_cycle_hook(nullptr);
-  result.done = rise == UINT64_MAX ? UINT64_MAX : rise - first_write;
+  result.done = rise == UINT64_MAX ? UINT64_MAX : rise - run.first;
   env.wr(sj::reg::kIrqEnable, 0x1F);
   env.wr(sj::reg::kIrqStatus, 0x1E);
   return result;
+}
+
+// A load that passed its checks shows busy until two cycles after it ends. `end` is the cycle of
+// E counted from the load's command cycle.
+void check_load_busy(Env& env, const PairRun& run, uint64_t end) {
+  if (run.before == 0) return;
+  const bool busy = (run.before_value & 1u) != 0;
+  const bool want = run.before < run.first + end + 2;
+  env.check(busy == want, text("LOAD_STATUS read in cycle L+%" PRIu64 " shows busy %d, expected %d "
+                               "for a load that ends in cycle L+%" PRIu64,
+                               run.before - run.first, busy, want, end));
+}
+
+// Load first, zeroize second. `end` comes from a run of the same load alone.
+Rule load_zeroize_rule(bool same_slot, bool refused, uint64_t end) {
+  return [same_slot, refused, end](Env& env, const PairRun& run) {
+    if (refused) return Pick::Finished;
+    check_load_busy(env, run, end);
+    if (same_slot && run.second < run.first + end) return Pick::Running;
+
+    // The load ran to its end, so its done interrupt keeps the time it had alone
+    env.check(run.done == run.first + end + 2,
+              text("load that met no zeroize of its slot shows done %" PRId64
+                   " cycles after its write, alone %" PRIu64,
+                   run.done == UINT64_MAX ? int64_t{-1} : static_cast<int64_t>(run.done - run.first),
+                   end + 2));
+    return Pick::Finished;
+  };
+}
+
+// Zeroize first, load second. The slot is closing from Z + 1 to three cycles before ZERO_STATUS
+// shows done, which the pair's own done interrupt gives.
+Rule zeroize_load_rule(bool same_slot) {
+  return [same_slot](Env& env, const PairRun& run) {
+    if (run.done == UINT64_MAX) {
+      env.mismatch("the zeroize's done interrupt never rose");
+      return Pick::Either;
+    }
+    if (run.before != 0) {
+      const bool closing = (run.before_value & 2u) != 0;
+      const bool want = run.before + 3 <= run.done;
+      env.check(closing == want,
+                text("SLOT_STATE read in cycle Z+%" PRIu64 " shows closing %d, expected %d with "
+                     "ZERO_STATUS done in cycle Z+%" PRIu64,
+                     run.before - run.first, closing, want, run.done - run.first));
+    }
+    if (!same_slot) return Pick::Finished;
+    return run.second + 1 + 3 <= run.done ? Pick::Running : Pick::Finished;
+  };
+}
+
+// Two loads. The second is refused with PSLVERR when LOAD_STATUS shows the first busy in every
+// cycle of its access and accepted when it shows it idle in every one.
+Rule load_load_rule(bool first_refused) {
+  return [first_refused](Env& env, const PairRun& run) {
+    // The specification gives no end cycle for a load refused by its checks
+    if (first_refused) return Pick::Either;
+    if (run.done == UINT64_MAX) {
+      env.mismatch("the first load's done interrupt never rose");
+      return Pick::Either;
+    }
+    const uint64_t end = run.done - 2;
+    check_load_busy(env, run, end - run.first);
+    if (run.second <= end + 1) return Pick::Running;
+    if (run.second >= end + 4) return Pick::Finished;
+
+    // Busy clears inside the access, and no rule gives the cycle whose busy bit the write takes
+    return Pick::Either;
+  };
 }
 
 // One command alone, for the cycles from its write to its done interrupt
@@ -330,6 +439,7 @@ class Sweep {
     span.first = std::min(span.first, offset);
     span.last = std::max(span.last, offset);
     span.count++;
+    if (result.open) open_.insert(offset);
     if (!result.fixed) free_.insert(offset);
   }
   ~Sweep() {
@@ -339,10 +449,12 @@ class Sweep {
       line += text(" %s at %" PRIu64 " offsets from %" PRIu64 " to %" PRIu64 ";",
                    entry.first.c_str(), entry.second.count, entry.second.first, entry.second.last);
     }
-    if (free_.empty()) {
-      line += " every outcome fixed by the status reads";
+    if (open_.empty()) {
+      line += " one outcome given at every offset";
     } else {
-      line += text(" open at offsets %" PRIu64 " to %" PRIu64, *free_.begin(), *free_.rbegin());
+      line += text(" either outcome allowed at %zu offsets from %" PRIu64 " to %" PRIu64
+                   ", %zu of them left open by the status reads",
+                   open_.size(), *open_.begin(), *open_.rbegin(), free_.size());
     }
     env_.note(line);
   }
@@ -357,6 +469,7 @@ class Sweep {
   std::string name_;
   uint64_t done_;
   std::map<std::string, Span> spans_;
+  std::set<uint64_t> open_;
   std::set<uint64_t> free_;
 };
 
@@ -387,13 +500,48 @@ void load_then_zeroize(Env& env, bool key256, Wrap wrap, bool other) {
   };
   uint64_t done = solo(env, load_of(prepare()));
   check_and_empty(env, slots);
+  const Rule rule = load_zeroize_rule(!other, wrap == Wrap::WrongSize, done - 2);
   Sweep sweep(env, text("load (%s, XTS-AES-%d) then zeroize of %s", wrap_name(wrap),
                         key256 ? 256 : 128, other ? "another slot" : "its slot"),
               done);
   for (uint64_t offset : offsets(done)) {
     LoadCmd load = prepare();
     sweep.add(offset, run_pair(env, load_of(load), zeroize_of(target), offset, slots,
-                               "load then zeroize"));
+                               "load then zeroize", rule));
+    check_and_empty(env, slots);
+  }
+}
+
+// A load refused by its checks for `cause` (5, 6 or 8) met by a zeroize of its slot
+void refusal_then_zeroize(Env& env, uint32_t cause) {
+  const uint32_t slot = cause == sj::kLoadSlotRange ? env.build().num_slots : kSlotA;
+  const bool key256 = env.chance(50);
+  const std::vector<uint32_t> slots = {kSlotA};
+  const Bytes kek = env.kek();
+  auto prepare = [&] {
+    if (cause == sj::kLoadOccupied) env.load_key(kSlotA, key256, env.random_key(key256));
+    LoadCmd load = make_load(env, slot, key256, Wrap::Good);
+    stage(env, load);
+    if (cause == sj::kLoadNoKek) env.set_kek(kek, false);
+    return load;
+  };
+  auto restore = [&] {
+    env.set_kek(kek, true);
+    env.rd(sj::reg::kStatus);
+  };
+  const uint64_t done = solo(env, load_of(prepare()));
+  const uint32_t modelled = env.model().read(sj::reg::kLoadStatus).data >> 4 & 0xFu;
+  env.check(modelled == cause,
+            text("test setup: the model refuses the load with %u, not %u", modelled, cause));
+  restore();
+  check_and_empty(env, slots);
+  const Rule rule = load_zeroize_rule(true, true, 0);
+  Sweep sweep(env, text("load refused with %u then zeroize of its slot", cause), done);
+  for (uint64_t offset : offsets(done)) {
+    LoadCmd load = prepare();
+    sweep.add(offset, run_pair(env, load_of(load), zeroize_of(slot), offset, slots,
+                               text("load refused with %u then zeroize", cause), rule));
+    restore();
     check_and_empty(env, slots);
   }
 }
@@ -412,6 +560,7 @@ void zeroize_then_load(Env& env, bool key256, bool valid_before, bool other) {
   prepare();
   const uint64_t done = solo(env, zeroize_of(kSlotA));
   check_and_empty(env, slots);
+  const Rule rule = zeroize_load_rule(!other);
   Sweep sweep(env, text("zeroize of %s slot then load (XTS-AES-%d) of %s",
                         valid_before ? "a valid" : "an empty", key256 ? 256 : 128,
                         other ? "another slot" : "its slot"),
@@ -419,9 +568,75 @@ void zeroize_then_load(Env& env, bool key256, bool valid_before, bool other) {
   for (uint64_t offset : offsets(done)) {
     LoadCmd load = prepare();
     sweep.add(offset, run_pair(env, zeroize_of(kSlotA), load_of(load), offset, slots,
-                               "zeroize then load"));
+                               "zeroize then load", rule));
     check_and_empty(env, slots);
   }
+}
+
+// ZERO_STATUS shows done in the cycle IRQ_STATUS does, and the slot stops closing two cycles
+// before. Each probe is a fresh zeroize with one read placed against the time of the last.
+void zeroize_marks(Env& env, bool valid_before) {
+  struct Probe {
+    uint32_t addr;
+    int64_t at;
+  };
+  uint64_t done = 0;
+  for (int round = 0; round < 5; round++) {
+    const Probe probe = round == 0   ? Probe{0, 0}
+                        : round == 1 ? Probe{sj::reg::kZeroStatus, -1}
+                        : round == 2 ? Probe{sj::reg::kZeroStatus, 0}
+                        : round == 3 ? Probe{sj::reg::kSlotState, -3}
+                                     : Probe{sj::reg::kSlotState, -2};
+    if (valid_before) {
+      const bool key256 = env.chance(50);
+      env.load_key(kSlotA, key256, env.random_key(key256));
+    }
+    env.wr(sj::reg::kSlotSel, kSlotA);
+    arm_irq(env, sj::kIrqZeroDone);
+    uint64_t rise = UINT64_MAX;
+    env.set_cycle_hook([&env, &rise] {
+      if (rise == UINT64_MAX && env.top().irq) rise = env.cycle() - 1;
+    });
+    env.wr(sj::reg::kSlotCmd, zeroize_of(kSlotA).word);
+    const uint64_t write = env.cycle() - 1;
+    uint64_t read = 0;
+    uint32_t value = 0;
+    if (probe.addr != 0) {
+      read = static_cast<uint64_t>(static_cast<int64_t>(write + done) + probe.at);
+      if (read < env.cycle() + 1) env.fail("test setup: zeroize probe too early");
+      env.run(read - 1 - env.cycle());
+      value = env.rd_raw(probe.addr);
+    }
+    env.poll(sj::reg::kZeroStatus, 1, 0, 2000, "the zeroize");
+    env.run(2);
+    env.set_cycle_hook(nullptr);
+    env.model().zeroize_finished();
+    if (rise == UINT64_MAX) {
+      env.mismatch("the zeroize's done interrupt never rose");
+      rise = write;
+    }
+    if (probe.addr == sj::reg::kZeroStatus) {
+      const bool shown = (value & 2u) != 0;
+      env.check(shown == (read >= rise),
+                text("ZERO_STATUS read in cycle Z+%" PRIu64 " shows done %d, IRQ_STATUS shows it "
+                     "in cycle Z+%" PRIu64,
+                     read - write, shown, rise - write));
+    } else if (probe.addr == sj::reg::kSlotState) {
+      const bool closing = (value & 2u) != 0;
+      env.check(closing == (read + 3 <= rise),
+                text("SLOT_STATE read in cycle Z+%" PRIu64 " shows closing %d, ZERO_STATUS "
+                     "shows done in cycle Z+%" PRIu64,
+                     read - write, closing, rise - write));
+    }
+    done = rise - write;
+    env.rd(sj::reg::kZeroStatus);
+    env.rd(sj::reg::kSlotState);
+    env.wr(sj::reg::kIrqEnable, 0x1F);
+    env.wr(sj::reg::kIrqStatus, 0x1E);
+  }
+  env.note(text("zeroize of %s slot shows done %" PRIu64 " cycles after its write",
+                valid_before ? "a valid" : "an empty", done));
+  check_and_empty(env, {kSlotA});
 }
 
 // Two loads from the same staging, the first of which may be refused by its size bit. A
@@ -451,6 +666,7 @@ void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap ref
   if (refused != Wrap::Good) {
     name += text(" after a settled load refused for %s", wrap_name(refused));
   }
+  const Rule rule = load_load_rule(first_wrap == Wrap::WrongSize);
   Sweep sweep(env, name, done);
   for (uint64_t offset : offsets(done)) {
     LoadCmd first = prepare();
@@ -458,55 +674,95 @@ void load_then_load(Env& env, bool key256, Wrap first_wrap, bool other, Wrap ref
     second.slot = other ? kSlotB : kSlotA;
     second.command256 = key256;
     sweep.add(offset, run_pair(env, load_of(first), load_of(second), offset, slots,
-                               "load then load"));
+                               "load then load", rule));
     check_and_empty(env, slots);
   }
 }
 
-// rot_kek_valid changes `shift` cycles after the load's write takes effect. A change at or
-// before the write fixes the outcome, and a later one leaves it open.
+// rot_kek_valid changes `shift` cycles after the load's command cycle C, and the load samples it
+// in C + 1. rot_kek holds a wrong value while rot_kek_valid is low, except in the first low cycle
+// after a fall and from the cycle of a rise.
 void kek_edge(Env& env, bool fall, int64_t shift, Sweep& sweep) {
   const std::vector<uint32_t> slots = {kSlotA};
+  const Bytes kek = env.kek();
+  const Bytes wrong = env.random_bytes(32);
   LoadCmd load = make_load(env, kSlotA, env.chance(50), Wrap::Good);
   stage(env, load);
   read_slots(env, slots);
-  env.set_kek(env.kek(), fall);
+  env.set_kek(fall ? kek : wrong, fall);
   env.rd(sj::reg::kStatus);
   arm_irq(env, sj::kIrqLoadDone);
 
   const uint64_t write = env.cycle() + 6 + 2;
   const uint64_t edge = static_cast<uint64_t>(static_cast<int64_t>(write) + shift);
-  env.set_cycle_hook([&env, edge, fall] {
-    if (env.cycle() == edge) env.set_kek(env.kek(), !fall);
+  env.set_cycle_hook([&env, edge, fall, kek, wrong] {
+    if (env.cycle() == edge) env.set_kek(kek, !fall);
+    if (fall && env.cycle() == edge + 1) env.set_kek(wrong, false);
   });
   env.run(6);
   const sj::Model before = env.model();
   const ApbOp op = env.apb(true, sj::reg::kSlotCmd, load.word());
   if (env.cycle() - 1 != write) env.fail("test setup: load write off its cycle");
-  env.run(std::max<int64_t>(shift, 0) + 1);
+  env.run(static_cast<uint64_t>(std::max<int64_t>(shift, 0)) + 2);
   env.set_cycle_hook(nullptr);
 
-  std::vector<Branch> branches = {{"KEK valid", before, ""}, {"KEK not valid", before, ""}};
-  for (size_t i = 0; i < 2; i++) {
-    branches[i].model.set_kek(env.kek().data(), i == 0);
-    const sj::ApbExpect e = branches[i].model.write(sj::reg::kSlotCmd, load.word(), 0xF);
-    if (e.slverr != op.slverr) drop(branches[i], text("PSLVERR %d on the load", op.slverr));
-    branches[i].model.set_kek(env.kek().data(), !fall);
-  }
-  if (shift <= 0) drop(branches[fall ? 0 : 1], "rot_kek_valid changed at or before the write");
+  const bool sampled = shift <= 1 ? !fall : fall;
+  std::vector<Branch> branches = {{sampled ? "KEK valid" : "KEK not valid", before, ""}};
+  Branch& b = branches[0];
+  b.model.set_kek(kek.data(), sampled);
+  const sj::ApbExpect e = b.model.write(sj::reg::kSlotCmd, load.word(), 0xF);
+  if (e.slverr != op.slverr) drop(b, text("PSLVERR %d on the load", op.slverr));
+  b.model.set_kek(fall ? wrong.data() : kek.data(), !fall);
 
   PairResult result;
   result.slverr = op.slverr;
+  settle(env, branches);
   judge(env, branches, slots,
         text("rot_kek_valid %s %" PRId64 " cycles after the load write", fall ? "falls" : "rises",
              shift),
         result);
   env.rd(sj::reg::kStatus);
   sweep.add(static_cast<uint64_t>(shift + 8), result);
-  env.set_kek(env.kek(), true);
+  env.set_kek(kek, true);
   env.wr(sj::reg::kIrqEnable, 0x1F);
   env.wr(sj::reg::kIrqStatus, 0x1E);
   check_and_empty(env, slots);
+}
+
+// Staging rewritten from the first write after SLOT_CMD must not reach the running load
+void restage_during_load(Env& env) {
+  for (int round = 0; round < 4; round++) {
+    const bool key256 = (round & 1) != 0;
+    const bool length_first = (round & 2) != 0;
+    LoadCmd load = make_load(env, kSlotA, key256, Wrap::Good);
+    stage(env, load);
+    read_slots(env, {kSlotA});
+    env.wr(sj::reg::kSlotCmd, load.word());
+    const uint64_t command = env.cycle() - 1;
+
+    const Bytes junk = env.random_bytes(4 * sj::reg::kKeyWrapWords + 1);
+    const uint32_t length = key256 ? 40 : 72;
+    if (length_first) env.wr(sj::reg::kKeyLen, length);
+    env.check(!length_first || env.cycle() - 1 == command + 3,
+              "test setup: KEY_LEN rewrite off its cycle");
+    for (uint32_t w = 0; w < sj::reg::kKeyWrapWords; w++) {
+      uint32_t word = 0;
+      for (uint32_t i = 0; i < 4; i++) word |= static_cast<uint32_t>(junk[4 * w + i]) << (8 * i);
+      env.wr(sj::reg::kKeyWrap0 + 4 * w, word);
+      if (w == 0 && !length_first) {
+        env.check(env.cycle() - 1 == command + 3, "test setup: KEY_WRAP0 rewrite off its cycle");
+      }
+    }
+    if (!length_first) env.wr(sj::reg::kKeyLen, length);
+
+    env.poll(sj::reg::kLoadStatus, 1, 0, 20000, "the key load");
+    env.model().load_finished();
+    const uint32_t status = env.rd(sj::reg::kLoadStatus);
+    env.check((status >> 4 & 0xFu) == sj::kLoadOk,
+              text("load with its staging rewritten from cycle C+3 (%s first): result %u",
+                   length_first ? "KEY_LEN" : "KEY_WRAP0", status >> 4 & 0xFu));
+    check_and_empty(env, {kSlotA});
+  }
 }
 
 void commit_namespaces(Env& env) {
@@ -516,14 +772,15 @@ void commit_namespaces(Env& env) {
 
 // A slot command whose setup phase is driven in the first cycle after reset answers PSLVERR and
 // leaves everything clean, also when reset cut a load short
-void after_reset(Env& env, uint64_t load_done) {
+void after_reset(Env& env, const uint64_t load_done[2]) {
   for (bool load : {true, false}) {
     for (bool cut : {false, true}) {
-      LoadCmd staged = make_load(env, kSlotA, env.chance(50), Wrap::Good);
+      const bool key256 = env.chance(50);
+      LoadCmd staged = make_load(env, kSlotA, key256, Wrap::Good);
       stage(env, staged);
       if (cut) {
         env.wr(sj::reg::kSlotCmd, staged.word());
-        env.run(env.rand_range(1, load_done - 4));
+        env.run(env.rand_range(1, load_done[key256] - 4));
       }
       env.reset(static_cast<int>(env.rand_range(1, 3)));
       const uint64_t first_cycle = env.cycle();
@@ -545,7 +802,8 @@ void after_reset(Env& env, uint64_t load_done) {
   };
   for (AtReady pair : {AtReady{false, false}, AtReady{false, true}, AtReady{true, false}}) {
     env.reset(2);
-    LoadCmd staged = make_load(env, kSlotA, env.chance(50), Wrap::Good);
+    const bool key256 = env.chance(50);
+    LoadCmd staged = make_load(env, kSlotA, key256, Wrap::Good);
     stage(env, staged);
     LoadCmd second = staged;
     second.slot = kSlotB;
@@ -554,8 +812,11 @@ void after_reset(Env& env, uint64_t load_done) {
     KeyCmd second_cmd = pair.zeroize_first ? load_of(staged)
                         : pair.other       ? load_of(second)
                                            : zeroize_of(kSlotA);
+    const Rule rule = pair.zeroize_first ? zeroize_load_rule(true)
+                      : pair.other       ? load_load_rule(false)
+                                         : load_zeroize_rule(true, false, load_done[key256] - 2);
     PairResult result = run_pair(env, first_cmd, second_cmd, 3, slots,
-                                 "first slot commands after km_ready", true);
+                                 "first slot commands after km_ready", rule, true);
     env.note(text("at km_ready, %s then %s of %s: %s%s", pair.zeroize_first ? "zeroize" : "load",
                   second_cmd.load ? "load" : "zeroize",
                   pair.other ? "another slot" : "the same slot", result.outcome.c_str(),
@@ -579,7 +840,12 @@ void key_commands_meet(Env& env) {
     }
   }
   load_then_zeroize(env, true, Wrap::Good, true);
+  refusal_then_zeroize(env, sj::kLoadOccupied);
+  refusal_then_zeroize(env, sj::kLoadNoKek);
+  if (env.build().num_slots < 256) refusal_then_zeroize(env, sj::kLoadSlotRange);
 
+  zeroize_marks(env, true);
+  zeroize_marks(env, false);
   zeroize_then_load(env, false, true, false);
   zeroize_then_load(env, true, true, false);
   zeroize_then_load(env, true, false, false);
@@ -594,17 +860,21 @@ void key_commands_meet(Env& env) {
   load_then_load(env, true, Wrap::Good, false, Wrap::SameKeys);
   load_then_load(env, false, Wrap::Good, true, Wrap::WrongSize);
 
-  LoadCmd probe = make_load(env, kSlotA, false, Wrap::Good);
-  stage(env, probe);
-  const uint64_t load_done = solo(env, load_of(probe));
-  check_and_empty(env, {kSlotA});
+  uint64_t load_done[2] = {0, 0};
+  for (bool key256 : {false, true}) {
+    LoadCmd probe = make_load(env, kSlotA, key256, Wrap::Good);
+    stage(env, probe);
+    load_done[key256] = solo(env, load_of(probe));
+    check_and_empty(env, {kSlotA});
+  }
   for (bool fall : {true, false}) {
     Sweep sweep(env, text("rot_kek_valid %s around a load (offset 8 is the write)",
                           fall ? "falling" : "rising"),
-                load_done);
+                load_done[0]);
     for (int64_t shift = -3; shift <= 3; shift++) kek_edge(env, fall, shift, sweep);
-    kek_edge(env, fall, static_cast<int64_t>(load_done / 2), sweep);
+    kek_edge(env, fall, static_cast<int64_t>(load_done[0] / 2), sweep);
   }
+  restage_during_load(env);
 
   after_reset(env, load_done);
   env.check_status_regs();
