@@ -385,16 +385,32 @@ Test plan
        to back, the least one APB port allows), from 8 cycles before to 6
        after the first command's done interrupt, and at a quarter, half and
        three quarters of that command. The first load is good (both key
-       sizes) or refused (integrity, ``K`` equal to ``K_T``, wrong size), and
-       three load pairs follow a settled refusal of the same slot.
-       ``rot_kek_valid`` falls or rises from 3 cycles before to 3 cycles
-       after a load's write and in mid-load, and slot commands come in the
-       first cycle after reset and back to back at the first access after
-       ``km_ready``. Where a status read next to the second write shows
-       whether the first command was still running, the registers must match
-       the model for that case, and otherwise one of the two. Afterwards a
-       valid slot must encrypt a unit as OpenSSL does with the model's key,
-       and an empty slot must fail it with code 13
+       sizes), fails in the unwrap (integrity, ``K`` equal to ``K_T``) or is
+       refused by its checks (wrong size, occupied slot, ``rot_kek_valid``
+       low, and in the small build a slot at ``NumSlots``), and three load
+       pairs follow a settled refusal of the same slot. Where a load meets a
+       zeroize of its slot, the expected result is the one the outcome table
+       of the interface specification's "Key slots" section gives for the
+       command cycles the test drove. ``E`` is taken from a run of the same
+       load alone, and the closing window of a zeroize from its own done
+       interrupt, which the test first checks against ``ZERO_STATUS`` and
+       ``SLOT_STATE`` reads placed on single cycles. A second load must get
+       ``PSLVERR`` when ``LOAD_STATUS`` shows the first load busy in every
+       cycle of its access and must be taken when it shows it idle in every
+       one. Either outcome is accepted when busy clears during the access
+       (two offsets) and after a first load refused by its checks, since
+       the specification gives no cycle for those cases. ``rot_kek_valid``
+       falls or rises from 3 cycles before to 3 cycles after a load's command
+       cycle and in mid-load, and the result follows its value in the cycle
+       after the command cycle. ``rot_kek`` holds a wrong value while
+       ``rot_kek_valid`` is low, except in the first low cycle after a fall.
+       The staging registers and ``KEY_LEN`` are rewritten from the first
+       write after ``SLOT_CMD``. Slot commands come in the first cycle after
+       reset and back to back at the first access after ``km_ready``. The
+       registers must match the model of the expected outcome, so
+       ``ZERO_STATUS`` done must stay set across the loads that follow a
+       zeroize. A valid slot must then encrypt a unit as OpenSSL does with
+       the model's key, and an empty slot must fail it with code 13
 
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
@@ -408,7 +424,7 @@ throughput tests, every stealing test, the command tests, the reset tests
 ``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
 ``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
 ``key_commands_meet`` passed on the large build when run by hand on the
-present RTL (47,241 checks, on the model with every signal public). It is
+present RTL (50,210 checks). It is
 left out of ``make test`` because it takes about 8 minutes there without
 coverage, close to the 10-minute limit of a test in the coverage run.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
