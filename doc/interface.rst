@@ -540,7 +540,8 @@ unwrap finding result 2 or 3. ``LOAD_STATUS`` shows busy clear and
    * - Case
      - Load result
    * - ``Z < L`` and the slot closing in cycle ``L + 1``
-     - 5
+     - 5, or 6 when ``rot_kek_valid`` is low in cycle ``L + 1``, because
+       the checks run in the order of the list above
    * - ``L < Z`` and the load refused by its checks
      - the refusal code (4, 5, 6 or 8)
    * - ``L < Z < E`` and the load past its checks
