@@ -54,36 +54,36 @@ smtbmc bitwuzla
 # has passed, and must fail
 control: !sed -f sj_egress_swap.sed sj_egress.sv > sj_egress_swap.sv
 control: !test "$(grep -c -e '(swap_count)' -e '(swap_pieces)' -e 'held_q <= in_pieces' sj_egress_swap.sv)" = 3
-base: read_slang -I . -G Mode=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_pointers: read_slang -I . -G Mode=2 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_store: read_slang -I . -G Mode=2 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_chain: read_slang -I . -G Mode=2 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_bytes: read_slang -I . -G Mode=2 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_header: read_slang -I . -G Mode=2 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_ends: read_slang -I . -G Mode=2 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_group: read_slang -I . -G Mode=2 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_pack: read_slang -I . -G Mode=2 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_fifo: read_slang -I . -G Mode=2 -G Pick=8 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_headers: read_slang -I . -G Mode=2 -G Pick=9 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_beats: read_slang -I . -G Mode=2 -G Pick=10 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_skid_end: read_slang -I . -G Mode=2 -G Pick=11 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_order: read_slang -I . -G Mode=2 -G Pick=12 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_track: read_slang -I . -G Mode=2 -G Pick=13 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_track_chunk: read_slang -I . -G Mode=2 -G Pick=14 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_credits: read_slang -I . -G Mode=2 -G Pick=15 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_contracts: read_slang -I . -G Mode=2 -G Pick=16 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-frame_chunks: read_slang -I . -G Mode=2 -G Pick=17 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_window: read_slang -I . -G Mode=3 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_ram: read_slang -I . -G Mode=3 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_slot_fail: read_slang -I . -G Mode=3 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_group: read_slang -I . -G Mode=3 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_acc: read_slang -I . -G Mode=3 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_beats: read_slang -I . -G Mode=3 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_track: read_slang -I . -G Mode=3 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-data_stall: read_slang -I . -G Mode=3 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-ports: read_slang -I . -G Mode=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-cover: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
-control: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress_swap.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+base: read_slang -I . -G Mode=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_pointers: read_slang -I . -G Mode=2 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_store: read_slang -I . -G Mode=2 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_chain: read_slang -I . -G Mode=2 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_bytes: read_slang -I . -G Mode=2 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_header: read_slang -I . -G Mode=2 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_ends: read_slang -I . -G Mode=2 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_group: read_slang -I . -G Mode=2 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_pack: read_slang -I . -G Mode=2 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_fifo: read_slang -I . -G Mode=2 -G Pick=8 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_headers: read_slang -I . -G Mode=2 -G Pick=9 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_beats: read_slang -I . -G Mode=2 -G Pick=10 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_skid_end: read_slang -I . -G Mode=2 -G Pick=11 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_order: read_slang -I . -G Mode=2 -G Pick=12 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_track: read_slang -I . -G Mode=2 -G Pick=13 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_track_chunk: read_slang -I . -G Mode=2 -G Pick=14 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_credits: read_slang -I . -G Mode=2 -G Pick=15 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_contracts: read_slang -I . -G Mode=2 -G Pick=16 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_chunks: read_slang -I . -G Mode=2 -G Pick=17 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_window: read_slang -I . -G Mode=3 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_ram: read_slang -I . -G Mode=3 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_slot_fail: read_slang -I . -G Mode=3 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_group: read_slang -I . -G Mode=3 -G Pick=3 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_acc: read_slang -I . -G Mode=3 -G Pick=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_beats: read_slang -I . -G Mode=3 -G Pick=5 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_track: read_slang -I . -G Mode=3 -G Pick=6 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+data_stall: read_slang -I . -G Mode=3 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+ports: read_slang -I . -G Mode=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+cover: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+control: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress_swap.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 prep -top sj_egress_fv
 memory_map
 opt -fast
@@ -103,6 +103,7 @@ rtl/chk/sj_credit_contract.sv
 rtl/chk/sj_piece_contract.sv
 rtl/chk/sj_recomb_contract.sv
 rtl/chk/sj_cm_contract.sv
+rtl/chk/sj_parked_shadow.sv
 rtl/chk/sj_eg_hdr_contract.sv
 rtl/chk/sj_eg_chunk_contract.sv
 formal/egress/sj_egress_swap.sed
