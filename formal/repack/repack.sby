@@ -1,18 +1,24 @@
 [tasks]
 prove default
+prove_byte default
 cover default
 control default
+induct
 prove2
 cover2
 
 [options]
 prove: mode bmc
-prove: depth 6
+prove: depth 8
+prove_byte: mode bmc
+prove_byte: depth 7
 cover: mode cover
 cover: depth 16
 control: mode bmc
 control: depth 14
 control: expect fail
+induct: mode prove
+induct: depth 2
 prove2: mode bmc
 prove2: depth 5
 cover2: mode cover
@@ -20,7 +26,9 @@ cover2: depth 12
 timeout 600
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
+prove_byte: smtbmc bitwuzla
+induct: smtbmc yices
 cover: smtbmc yices
 control: smtbmc bitwuzla
 prove2: abc bmc3
@@ -34,12 +42,18 @@ cover2: smtbmc yices
 control: !sed -e 's/out_in.piece\[i\].data = stream\[BlockW\*i+:BlockW\];/out_in.piece[i].data = {stream[BlockW*i+16+:BlockW-16], stream[BlockW*i+:8], stream[BlockW*i+8+:8]};/' sj_repack.sv > sj_repack_swap.sv
 control: !test "$(grep -c 'stream\[BlockW\*i+:8\], stream\[BlockW\*i+8+:8\]' sj_repack_swap.sv)" = 1
 # The two-lane tasks are not default tasks, for their run time
-prove2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-cover2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
-control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_repack_fv.sv
+prove2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+cover2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+prove_byte: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+induct: read_slang -G Helpers=1 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 prep -top sj_repack_fv
+# The bounded check is split in two tasks that run side by side: the
+# tracked byte, and everything else
+prove: chformal -assert -remove sj_repack_fv/no_stray_byte sj_repack_fv/byte_*
+prove_byte: chformal -assert -remove sj_repack_fv/u_group_contract.* sj_repack_fv/pop_within_window sj_repack_fv/open_bytes_are_carried sj_repack_fv/pieces_in_segment_order sj_repack_fv/order_depth
 memory_map
 opt -fast
 
@@ -53,4 +67,5 @@ rtl/ingress/sj_repack.sv
 rtl/chk/sj_contract.svh
 rtl/chk/sj_window_contract.sv
 rtl/chk/sj_group_contract.sv
+rtl/chk/sj_seg_contract.sv
 formal/repack/sj_repack_fv.sv

@@ -5,6 +5,7 @@ module sj_repack_fv
 #(
     parameter  int Lanes      = 1,
     parameter  int NumCtx     = 4,
+    parameter  bit Helpers    = 1'b0,
     localparam int BeatW      = Lanes * BlockW,
     localparam int BeatBytes  = BeatW / 8,
     localparam int ShiftW     = $clog2(BeatBytes),
@@ -15,16 +16,32 @@ module sj_repack_fv
     localparam int AddrW      = 10,
     localparam int BeatIdxW   = AddrW - ShiftW,
     localparam int PosW       = ChunkBytesW + 1,
+    localparam int LeftW      = ChunkBytesW + 1,
     localparam int MaxChunk   = 64,
+    localparam int MaxIo      = 128,
+    localparam int ChunkDepth = 2,
+    localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
+    localparam int EgBytesW   = ChunkBytesW + 1,
     localparam int SerialW    = 3,
     localparam int OrderDepth = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Segments
-    input logic ctx_ing_seg_valid,
-    input seg_t ctx_ing_seg,
+    // Chunk headers, plan records and segments
+    input logic                    hdr_valid,
+    input chunk_hdr_t              hdr,
+    input logic                    rec_valid,
+    input logic       [IndexW-1:0] rec_ctx,
+    input logic                    rec_failed,
+    input logic       [       5:0] rec_unit_bytes,
+    input logic       [       1:0] rec_block,
+    input logic       [       7:0] rec_bytes,
+    input logic       [       7:0] rec_unit,
+    input logic       [       2:0] rec_units,
+    input logic       [       5:0] rec_end,
+    input logic                    ctx_ing_seg_valid,
+    input seg_t                    ctx_ing_seg,
 
     // Window
     input logic [1:0]            cbuf_rpk_count,
@@ -202,109 +219,102 @@ module sj_repack_fv
     end
   end
 
-  // Segments as the plan segment port promises them, in the rules that the
-  // repacker relies on. These stand in for the planner's segment contract.
-  logic              seg_wait_q;
-  seg_t              seg_wait_value_q;
-  logic              mid_q;
-  logic [  CtxW-1:0] mid_ctx_q;
-  logic [  PosW-1:0] mid_bytes_q;
-  logic              pieces_seen_q;
-  logic              last_piece_seen_q;
-  logic              out_last_seen_q;
-  logic              egress_seen_q;
-  logic [NumCtx-1:0] held_open_q;
-  logic [  PosW-1:0] plan_sum;
-  logic [  PosW-1:0] plan_full;
-  logic              plan_short;
-  logic              plan_pieces;
-  logic              plan_egress;
-  logic [IndexW-1:0] plan_ctx;
+  // Chunk headers and plan records under the rules of ingress and intake.
+  // The segment contract then says which segments the planner sends.
+  logic                       rec_fire;
+  logic                       hdr_ready;
+  plan_rec_t                  rec;
+  logic                       tailed;
+  logic      [UnitBytesW-1:0] unit_bytes;
+  logic      [UnitBytesW-1:0] held_at;
+  logic      [UnitBytesW-1:0] io_span;
+  logic      [    NumCtx-1:0] io_open;
+  logic                       chunk_begin;
+  logic                       chunk_done;
+  logic      [      CtxW-1:0] chunk_ctx;
+  logic      [  EgBytesW-1:0] chunk_eg_bytes;
+  logic                       chunk_io_end;
+  logic      [ ChunkCntW-1:0] chunks_open;
 
-  assign plan_ctx    = IndexW'(ctx_ing_seg.ctx);
-  assign plan_sum    = PosW'(ctx_ing_seg.open_bytes) + PosW'(ctx_ing_seg.seg_bytes);
-  assign plan_full   = plan_sum >> 4;
-  assign plan_short  = ctx_ing_seg.flush && plan_sum[3:0] != '0;
-  assign plan_pieces = plan_full != '0 || plan_short;
-  assign plan_egress = plan_full + PosW'(plan_short) > PosW'(ctx_ing_seg.hold);
+  assign hdr_ready = 1'b1;
+  assign rec_fire   = rec_valid && !io_open[rec_ctx] && (!rec_failed || (chunks_open == '0 && !hdr_valid));
+  assign unit_bytes = UnitBytesW'(rec_unit_bytes);
+  assign tailed = unit_bytes[3:0] != '0;
+  assign held_at = {unit_bytes[UnitBytesW-1:4], 4'b0000};
+  assign io_span = UnitBytesW'({rec_block, 4'b0000}) + UnitBytesW'(rec_bytes);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_wait_q        <= 1'b0;
-      mid_q             <= 1'b0;
-      mid_ctx_q         <= '0;
-      mid_bytes_q       <= '0;
-      pieces_seen_q     <= 1'b0;
-      last_piece_seen_q <= 1'b0;
-      out_last_seen_q   <= 1'b0;
-      egress_seen_q     <= 1'b0;
-      held_open_q       <= '0;
-    end else begin
-      seg_wait_q <= ctx_ing_seg_valid && !ing_ctx_seg_ready;
-      if (seg_fire) begin
-        mid_q <= !ctx_ing_seg.chunk_last;
-        mid_ctx_q <= ctx_ing_seg.ctx;
-        mid_bytes_q <= ctx_ing_seg.chunk_last ? '0 : mid_bytes_q + PosW'(ctx_ing_seg.seg_bytes);
-        pieces_seen_q <= !ctx_ing_seg.chunk_last && (pieces_seen_q || plan_pieces);
-        last_piece_seen_q <= !ctx_ing_seg.chunk_last && (last_piece_seen_q || ctx_ing_seg.last_piece);
-        out_last_seen_q <= !ctx_ing_seg.chunk_last && (out_last_seen_q || ctx_ing_seg.out_last);
-        egress_seen_q <= !ctx_ing_seg.chunk_last && (egress_seen_q || plan_egress);
-        if (ctx_ing_seg.tail) begin
-          held_open_q[plan_ctx] <= 1'b0;
-        end else if (ctx_ing_seg.hold) begin
-          held_open_q[plan_ctx] <= 1'b1;
+  always_comb begin
+    rec            = '0;
+    rec.failed     = rec_failed;
+    rec.unit_bytes = unit_bytes;
+    rec.unit       = UnitW'(rec_unit);
+    rec.block      = BlockIdxW'(rec_block);
+    rec.io_left    = IoBytesW'(rec_bytes);
+    rec.unit_left  = unit_bytes - UnitBytesW'({rec_block, 4'b0000});
+    rec.io_first   = 1'b1;
+    rec.steal      = tailed && !rec_failed;
+  end
+
+  always_comb begin
+    if (hdr_valid) begin
+      assume (32'(hdr.ctx) < NumCtx);
+      assume (hdr.bad ? hdr.bytes == ChunkBytesW'(BeatBytes) :
+                        hdr.bytes != '0 && hdr.bytes <= ChunkBytesW'(MaxChunk));
+    end
+
+    // Intake refuses a layout that splits a stealing pair or ends off a
+    // block, so a record that has not failed ends on a block boundary before
+    // its last unit's held block, or at the unit's end
+    if (rec_valid) begin
+      // A failed record never meets a bad chunk whose header came before it.
+      // The segment contract lets such a chunk's next segment clear the
+      // failure, and the record is then cut off the block grid.
+      assume (unit_bytes >= UnitBytesW'(16) && unit_bytes <= UnitBytesW'(48));
+      assume (rec_bytes != '0 && 32'(rec_bytes) <= MaxIo);
+      if (!rec_failed) begin
+        assume (UnitBytesW'({rec_block, 4'b0000}) + UnitBytesW'(16) <= unit_bytes);
+        assume (io_span == (rec_units[0] ? unit_bytes : '0) +
+                           (rec_units[1] ? unit_bytes << 1 : '0) +
+                           (rec_units[2] ? unit_bytes << 2 : '0) +
+                           UnitBytesW'(rec_end));
+        assume (rec_end != '0 && UnitBytesW'(rec_end) <= unit_bytes);
+        if (tailed) begin
+          assume (UnitBytesW'(rec_end) == unit_bytes ||
+                  (rec_end[3:0] == '0 && UnitBytesW'(rec_end) < held_at));
+        end else begin
+          assume (rec_end[3:0] == '0);
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    seg_wait_value_q <= ctx_ing_seg;
-  end
+  // Segment contract, assumed
 
-  always_comb begin
-    if (rst_n && seg_wait_q) begin
-      assume (ctx_ing_seg_valid && ctx_ing_seg == seg_wait_value_q);
-    end
-    if (rst_n && ctx_ing_seg_valid) begin
-      // Chunks and their bytes
-      assume (32'(ctx_ing_seg.ctx) < NumCtx);
-      assume (ctx_ing_seg.seg_bytes != '0);
-      assume (ctx_ing_seg.chunk_first == !mid_q);
-      assume (!mid_q || ctx_ing_seg.ctx == mid_ctx_q);
-      assume (mid_bytes_q + PosW'(ctx_ing_seg.seg_bytes) <= PosW'(MaxChunk));
-
-      // Open bytes and the carry
-      assume (ctx_ing_seg.chunk_first || ctx_ing_seg.open_bytes == '0);
-      assume (!ctx_ing_seg.chunk_first || ctx_ing_seg.open_bytes == (ctx_ing_seg.idle ? 4'd0 : carry_q[plan_ctx]));
-      assume (ctx_ing_seg.chunk_last || ctx_ing_seg.flush || plan_sum[3:0] == '0);
-      assume (plan_pieces || (ctx_ing_seg.chunk_last && !ctx_ing_seg.flush));
-
-      // Idle chunks are one flushed segment
-      if (ctx_ing_seg.idle) begin
-        assume (ctx_ing_seg.chunk_first && ctx_ing_seg.chunk_last && ctx_ing_seg.flush);
-        assume (!ctx_ing_seg.hold && !ctx_ing_seg.tail);
-      end
-
-      // A held block meets its tail, which comes next in its context
-      assume (!ctx_ing_seg.hold || (plan_full != '0 && !ctx_ing_seg.idle));
-      assume (!ctx_ing_seg.hold || ctx_ing_seg.tail || (ctx_ing_seg.chunk_last && !ctx_ing_seg.flush));
-      if (ctx_ing_seg.tail) begin
-        assume (plan_short && !ctx_ing_seg.idle);
-        assume (held_open_q[plan_ctx] ? (plan_full == '0 && !ctx_ing_seg.hold) : ctx_ing_seg.hold);
-      end
-      assume (!held_open_q[plan_ctx] || ctx_ing_seg.idle || ctx_ing_seg.tail);
-
-      // Last piece and last egress piece of the chunk
-      assume (!last_piece_seen_q || (!ctx_ing_seg.last_piece && !plan_pieces));
-      assume (!ctx_ing_seg.last_piece || plan_pieces || (ctx_ing_seg.chunk_last && !pieces_seen_q));
-      assume (!ctx_ing_seg.chunk_last || last_piece_seen_q || ctx_ing_seg.last_piece);
-      assume (!out_last_seen_q || (!ctx_ing_seg.out_last && !plan_egress));
-      assume (!ctx_ing_seg.out_last || plan_egress);
-      assume (!ctx_ing_seg.chunk_last
-              || ((out_last_seen_q || ctx_ing_seg.out_last) == (egress_seen_q || plan_egress)));
-    end
-  end
+  sj_seg_contract #(
+      .Assume    (1'b1),
+      .NumCtx    (NumCtx),
+      .ChunkDepth(ChunkDepth)
+  ) u_seg_contract (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_valid     (hdr_valid),
+      .hdr_ready     (hdr_ready),
+      .hdr           (hdr),
+      .start_valid   (rec_fire),
+      .start_ready   (1'b1),
+      .start_ctx     (CtxW'(rec_ctx)),
+      .start_rec     (rec),
+      .seg_valid     (ctx_ing_seg_valid),
+      .seg_ready     (ing_ctx_seg_ready),
+      .seg           (ctx_ing_seg),
+      .chunk_begin   (chunk_begin),
+      .chunk_done    (chunk_done),
+      .chunk_ctx     (chunk_ctx),
+      .chunk_eg_bytes(chunk_eg_bytes),
+      .chunk_io_end  (chunk_io_end),
+      .chunks_open   (chunks_open),
+      .io_open       (io_open)
+  );
 
   // Segments in the order their pieces leave. The head is the segment of
   // the next piece, and out_piece_q counts its pieces already taken.
@@ -613,6 +623,211 @@ module sj_repack_fv
       byte_place : assert (!take || !seen || place_ok);
       pieces_in_segment_order : assert (!take || order_ok);
       order_depth : assert (!order_overflow);
+    end
+  end
+
+  // Helpers for the induction, left out of the control task. They tie the
+  // repacker's segment state and window position to the harness's segment
+  // records.
+  if (Helpers) begin : g_helpers
+    seg_rec_t             cur;
+    logic     [ PosW-1:0] cur_total;
+    logic     [AddrW-1:0] cur_at;
+    logic     [AddrW-1:0] last_end;
+    logic                 last_done;
+
+    assign cur = dut.next_valid_q ? recent_q[1] : recent_q[0];
+    assign cur_total = PosW'(cur.seg.seg_bytes) + (cur.seg.chunk_first ? PosW'(cur.seg.open_bytes) : '0);
+    assign cur_at = {popped_q, dut.shift_q};
+    assign last_end = recent_q[0].addr + AddrW'(recent_q[0].seg.seg_bytes);
+    assign last_done = !recent_valid_q[0] || recent_q[0].seg.chunk_last;
+
+    always_comb begin
+      if (rst_n) begin
+        // Window copies
+        assert (kept_q == u_window_contract.kept_q);
+        assert (last_pop_q == u_window_contract.pop_q);
+
+        // Where the next segment goes
+        if (last_done) begin
+          assert (chunk_off_q == '0);
+          assert (recent_valid_q[0] == '0 || {chunk_base_q, ShiftW'(0)}
+                  == ((last_end + AddrW'(BeatBytes - 1)) & ~AddrW'(BeatBytes - 1)));
+        end else begin
+          assert ({chunk_base_q, ShiftW'(0)} + AddrW'(chunk_off_q) == last_end);
+        end
+        assert (!recent_valid_q[1] || recent_valid_q[0]);
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k]) begin
+            assert (32'(recent_q[k].seg.ctx) < NumCtx);
+            assert (recent_q[k].seg.seg_bytes != '0 && recent_q[k].seg.seg_bytes <= ChunkBytesW'(MaxChunk));
+            assert (recent_q[k].seg.chunk_first || recent_q[k].seg.open_bytes == '0);
+            assert (!recent_q[k].seg.idle || (recent_q[k].seg.chunk_first && recent_q[k].seg.chunk_last
+                    && recent_q[k].seg.flush && recent_q[k].seg.open_bytes == '0
+                    && !recent_q[k].seg.hold && !recent_q[k].seg.tail));
+          end
+        end
+        assert (u_seg_contract.mid_q == !last_done);
+
+        // Segment in the repacker
+        assert (!dut.next_valid_q || dut.p_valid_q);
+        assert (!dut.next_valid_q || dut.next_q == recent_q[0].seg);
+        if (dut.p_valid_q) begin
+          assert (recent_valid_q[dut.next_valid_q]);
+          assert (dut.seg_q.ctx == cur.seg.ctx && dut.seg_q.chunk_first == cur.seg.chunk_first
+                  && dut.seg_q.chunk_last == cur.seg.chunk_last && dut.seg_q.flush == cur.seg.flush
+                  && dut.seg_q.hold == cur.seg.hold && dut.seg_q.tail == cur.seg.tail
+                  && dut.seg_q.out_last == cur.seg.out_last
+                  && dut.seg_q.last_piece == cur.seg.last_piece
+                  && dut.seg_q.unit_begin == cur.seg.unit_begin && dut.seg_q.tq_pop == cur.seg.tq_pop
+                  && dut.seg_q.unit == cur.seg.unit && dut.seg_q.fail == cur.seg.fail
+                  && dut.seg_q.idle == cur.seg.idle);
+          assert (dut.no_record_q == cur.seg.idle);
+          assert (dut.left_q != '0);
+          if (dut.first_group_q) begin
+            assert (PosW'(dut.left_q) == cur_total);
+          end else begin
+            assert (PosW'(dut.left_q) + PosW'(BeatBytes) <= cur_total);
+          end
+          if (dut.carry_front_q) begin
+            assert (dut.first_group_q && cur.seg.chunk_first && !cur.seg.idle
+                    && cur.seg.open_bytes != '0 && dut.open_q == cur.seg.open_bytes
+                    && 32'(dut.shift_q) == BeatBytes - 32'(cur.seg.open_bytes)
+                    && {popped_q, ShiftW'(0)} == cur.addr);
+          end else begin
+            assert (!(dut.first_group_q && cur.seg.chunk_first && cur.seg.open_bytes != '0));
+            assert (cur_at == cur.addr + AddrW'(cur.seg.seg_bytes) - AddrW'(dut.left_q));
+          end
+        end else begin
+          assert (!dut.carry_front_q);
+          if (last_done) begin
+            assert (popped_q == chunk_base_q);
+          end else begin
+            assert (cur_at == last_end);
+          end
+        end
+      end
+    end
+  end
+
+  // Helpers for the output at one lane: the pieces in flight against the
+  // segment order, and the tracked byte in the output skid
+  if (Helpers && Lanes == 1) begin : g_flow
+    seg_rec_t            cur;
+    logic     [PosW-1:0] cur_total;
+    logic     [PosW-1:0] cur_pieces;
+    logic     [PosW-1:0] cur_sent;
+    logic     [PosW-1:0] next_total;
+    logic     [PosW-1:0] next_pieces;
+    logic     [PosW-1:0] queued;
+    logic     [PosW-1:0] in_flight;
+    logic     [     1:0] held_groups;
+    logic                tracked_out;
+    logic                found;
+    logic     [PosW-1:0] track_slot;
+
+    typedef struct packed {
+      group_t             group;
+      logic [Lanes-1:0]   lane_valid;
+      piece_t [Lanes-1:0] piece;
+    } out_t;
+
+    out_t [1:0] held;
+    logic [1:0] held_valid;
+
+    assign held[0] = dut.u_out.main_data_q;
+    assign held[1] = dut.u_out.skid_data_q;
+    assign held_valid = {dut.u_out.skid_valid_q, dut.u_out.main_valid_q};
+
+    assign cur = dut.next_valid_q ? recent_q[1] : recent_q[0];
+    assign cur_total = PosW'(cur.seg.seg_bytes) + (cur.seg.chunk_first ? PosW'(cur.seg.open_bytes) : '0);
+    assign cur_pieces = (cur_total >> 4) + PosW'(cur.seg.flush && cur_total[3:0] != '0);
+    assign cur_sent = (cur_total - PosW'(dut.left_q)) >> 4;
+    assign next_total = PosW'(recent_q[0].seg.seg_bytes)
+        + (recent_q[0].seg.chunk_first ? PosW'(recent_q[0].seg.open_bytes) : '0);
+    assign next_pieces = (next_total >> 4) + PosW'(recent_q[0].seg.flush && next_total[3:0] != '0);
+    assign held_groups = 2'(dut.u_out.main_valid_q) + 2'(dut.u_out.skid_valid_q);
+    assign tracked_out = known_q && !emitted_q;
+
+    always_comb begin
+      queued = '0;
+      found = 1'b0;
+      track_slot = piece_index - out_piece_q;
+      for (int i = 0; i < OrderDepth; i++) begin
+        if (32'(i) < 32'(order_count_q)) begin
+          queued = queued + order_pieces_q[i];
+          if (order_serial_q[i] == emit_q.serial) begin
+            found = 1'b1;
+          end else if (!found) begin
+            track_slot = track_slot + order_pieces_q[i];
+          end
+        end
+      end
+    end
+
+    assign in_flight = PosW'(held_groups) + (dut.p_valid_q ? cur_pieces - cur_sent : '0)
+        + (dut.next_valid_q ? next_pieces : '0);
+
+    always_comb begin
+      if (rst_n) begin
+        assert (!dut.u_out.skid_valid_q || dut.u_out.main_valid_q);
+        assert (32'(order_count_q) <= OrderDepth);
+        assert (queued - out_piece_q == in_flight);
+        assert (order_count_q == '0 || out_piece_q < order_pieces_q[0]);
+        for (int i = 0; i < OrderDepth; i++) begin
+          if (32'(i) < 32'(order_count_q)) begin
+            assert (order_pieces_q[i] != '0);
+            assert (serial_q - order_serial_q[i] <= SerialW'(OrderDepth) && serial_q != order_serial_q[i]);
+            if (i > 0) begin
+              assert (serial_q - order_serial_q[i] < serial_q - order_serial_q[i-1]);
+            end
+          end
+        end
+        assert (!tracked_out || found);
+        for (int k = 0; k < 2; k++) begin
+          if (held_valid[k]) begin
+            assert (held[k].lane_valid == '1);
+            assert (held[k].piece[0].bytes != '0 && held[k].piece[0].bytes <= PieceBytesW'(16));
+            assert (!held[k].piece[0].hold || held[k].piece[0].bytes == PieceBytesW'(16));
+            assert (!held[k].piece[0].tail || held[k].piece[0].bytes != PieceBytesW'(16));
+            assert (!(held[k].piece[0].hold && held[k].piece[0].tail));
+            assert (32'(held[k].group.ctx) < NumCtx);
+            if (tracked_out && track_slot == PosW'(k)) begin
+              assert (held[k].piece[0].data == BlockW'(track_value_q) << {emit_pos_q[3:0], 3'b000});
+              assert (held[k].piece[0].bytes == piece_flags.bytes
+                      && held[k].piece[0].hold == piece_flags.hold
+                      && held[k].piece[0].tail == piece_flags.tail
+                      && held[k].piece[0].out_last == piece_flags.out_last
+                      && (!track_failed_q || held[k].piece[0].fail));
+              assert (held[k].group.ctx == emit_q.seg.ctx && held[k].group.unit == emit_q.seg.unit
+                      && held[k].group.fail == emit_q.seg.fail && held[k].group.idle == emit_q.seg.idle
+                      && held[k].group.chunk_first == (emit_q.seg.chunk_first && first_group)
+                      && held[k].group.unit_begin == (emit_q.seg.unit_begin && first_group)
+                      && held[k].group.tq_pop == (emit_q.seg.tq_pop && first_group)
+                      && held[k].group.chunk_last
+                         == (emit_q.seg.last_piece && group_index == last_group));
+            end else begin
+              assert (held[k].piece[0].data == '0);
+            end
+          end
+        end
+        assert (!recent_valid_q[0] || recent_q[0].serial == serial_q - 1'b1);
+        assert (!recent_valid_q[1] || recent_q[1].serial == serial_q - 2'd2);
+        if (dut.next_valid_q && next_pieces != '0) begin
+          assert (order_count_q != '0 && order_serial_q[order_count_q-1] == recent_q[0].serial
+                  && order_pieces_q[order_count_q-1] == next_pieces);
+        end
+        if (dut.p_valid_q && cur_pieces != cur_sent) begin
+          assert (order_count_q != '0);
+          if (dut.next_valid_q && next_pieces != '0) begin
+            assert (order_count_q >= 2 && order_serial_q[order_count_q-2] == cur.serial
+                    && order_pieces_q[order_count_q-2] == cur_pieces);
+          end else begin
+            assert (order_serial_q[order_count_q-1] == cur.serial
+                    && order_pieces_q[order_count_q-1] == cur_pieces);
+          end
+        end
+      end
     end
   end
 
