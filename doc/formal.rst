@@ -218,12 +218,14 @@ the tasks that are not default come from earlier runs.
        control copy fails at step 9.
      - 16 s
    * - ``repack``
-     - ``sj_repack``, one lane, ``NumCtx`` 4, short package
-     - ``abc bmc3``
-     - pass, bounded at 6 cycles from reset. The cover reaches a carried
-       byte completed after another context's chunk at step 5, and the
-       control copy fails at step 3.
-     - 1 min 49 s
+     - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
+       window contracts assumed
+     - ``smtbmc bitwuzla``, in two tasks
+     - pass, bounded at 8 cycles from reset for the group contract and at 7
+       for the tracked byte. The cover reaches a carried byte completed
+       after another context's chunk at step 6, and the control copy fails
+       at step 4.
+     - 1 min 50 s to 2 min 44 s, run alone
    * - ``seq``
      - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
        ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
@@ -514,8 +516,9 @@ The ``repack`` job
 ~~~~~~~~~~~~~~~~~~
 
 ``formal/repack/sj_repack_fv.sv`` runs ``sj_repack`` at one lane and
-``NumCtx`` 4 on the short package. The window comes from free inputs under
-``sj_window_contract`` (assumed), and the groups are checked by
+``NumCtx`` 4 on the short package. The segments come from free inputs under
+``sj_seg_contract`` and the window from free inputs under
+``sj_window_contract``, both assumed, and the groups are checked by
 ``sj_group_contract`` (asserted). The harness gives every window byte an
 address (beat number times 16 plus the byte lane), lays each segment over
 those addresses from its chunk's first beat, and gives each segment's first
@@ -525,6 +528,27 @@ the harness finds the segment that emits it. That is the segment that covers
 it, or for a byte left in the carry record the next non-idle first segment of
 the same context whose open bytes and own bytes complete the piece. We take
 the open bytes from the segment (the plan), never from the carry record.
+
+The segment contract needs the chunk headers the planner takes and the plan
+record of each new I/O, which the repacker never sees. The harness drives
+both from free inputs. Headers name a context below ``NumCtx`` and carry 1 to
+64 bytes, or 16 when ``bad``. Plan records follow the intake rules of the
+``planner`` harness (a unit of 16 to 48 bytes, an I/O of 1 to 128 bytes from
+block ``j`` of its first unit, a layout that intake accepts unless the record
+has failed) and are written only for a context whose I/O has ended. The
+contract runs with ``ChunkDepth`` 2, so at most two chunks are between the
+header port and their last segment.
+
+One more rule keeps a failed plan record away from a ``bad`` chunk whose
+header was taken before the record was written. The contract takes the
+failed state of such an I/O from its next segment, and when that segment
+says "not failed" the record, which has no tail, is cut off the block grid.
+The contract then asks for open bytes that the repacker never carried. For
+example, with a failed record of a 40-byte unit starting at block 2 (8 bytes
+left in the unit), a ``bad`` header of the same context in the same cycle,
+and then a 16-byte chunk, the contract sets the open bytes to 8 after that
+chunk, while its one segment emitted a full piece and carried nothing.
+Without the rule ``open_bytes_are_carried`` fails at step 4.
 
 The transfer property says that the tracked byte leaves exactly once, in the
 piece and lane of its emitting segment that the byte's position gives, at its
@@ -559,16 +583,23 @@ fails at once.
    * - ``pop_within_window``
      - the repacker pops at most the beats its window shows
 
-The segment assumptions are written in the harness. They keep the rules
-the repacker relies on: a waiting segment holds, segments of a chunk are
-consecutive with one context, a segment has 1 or more bytes and a chunk at
-most 64, open bytes come only on a first segment and equal the context's
-carried bytes (none for an idle chunk), a middle segment without ``flush``
-ends on a piece boundary, a segment emits a piece unless it only adds to the
-carry at the chunk end, an idle chunk is one flushed segment without
-``hold`` or ``tail``, a held block is a full piece whose tail is the next
-piece of its context, and ``last_piece`` and ``out_last`` follow the rules
-of the segment contract.
+The check is bounded and split in two tasks that run side by side.
+``prove`` checks the group contract, ``pieces_in_segment_order``,
+``order_depth``, ``open_bytes_are_carried`` and ``pop_within_window``, and
+``prove_byte`` the six assertions on the tracked byte. Each task removes the
+other's assertions with ``chformal``, so together they check every
+assertion. Without the tracked byte in its cone, ``prove`` runs a step
+deeper in the same time. Because
+a header must be taken a cycle before its chunk's first segment, the first
+segment reaches the repacker at step 2 and its first group leaves at step 4.
+
+The ``induct`` task (not a default task) runs k-induction with the helper
+assertions of the harness (``Helpers`` set to 1). They tie the repacker's
+segment register, waiting segment, shift and byte count to the harness's
+segment records and window count, the pieces in the output skid and the
+repacker to the harness's segment order, and the skid's pieces to the
+tracked byte. The base case holds at depth 2, but the induction step still
+fails, first on ``group_out_last_once``. See What is not covered.
 
 Results
 ~~~~~~~
@@ -594,39 +625,52 @@ Results
      - pass, all four covers reached by step 7
      - 9 s
    * - ``repack``, ``prove``
-     - ``sj_repack``, one lane, ``NumCtx`` 4, short package
-     - ``abc bmc3``, depth 6
-     - pass, bounded at 6 cycles from reset (steps 0 to 5)
-     - 3 min 35 s to 7 min 33 s on a machine loaded about 4 times over
-       (the engine took 199 s to 430 s)
+     - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
+       window contracts assumed, all but the tracked-byte assertions
+     - ``smtbmc bitwuzla``, depth 8
+     - pass, bounded at 8 cycles from reset (steps 0 to 7)
+     - 1 min 12 s and 1 min 55 s in two runs
+   * - ``repack``, ``prove_byte``
+     - as ``prove``, the six tracked-byte assertions only
+     - ``smtbmc bitwuzla``, depth 7
+     - pass, bounded at 7 cycles from reset (steps 0 to 6)
+     - 1 min 49 s and 2 min 44 s in two runs
    * - ``repack``, ``cover``
-     - as above
+     - as ``prove``, all assertions
      - ``smtbmc yices``, depth 16
-     - pass. A tail and a tracked byte in a tail are reached at step 4, and
-       a carried byte completed in a later chunk of its context after
-       another context's chunk at step 5.
-     - 8 s
+     - pass. A held block and its tail in one chunk and a tracked byte in a
+       tail are reached at step 5, and a carried byte completed in a later
+       chunk of its context after another context's chunk at step 6.
+     - 4 s in the engine
    * - ``repack``, ``control``
-     - as above, with the first two bytes of every piece swapped in a copy
-       of ``sj_repack``
+     - as ``cover``, with the first two bytes of every piece swapped in a
+       copy of ``sj_repack``
      - ``smtbmc bitwuzla``, depth 14
      - pass, the expected failure of ``byte_value`` and ``no_stray_byte``
-       at step 3
-     - 7 s
+       at step 4
+     - 4 s in the engine
+   * - ``repack``, ``induct`` (not a default task)
+     - as ``cover``, with the helper assertions
+     - k-induction, ``smtbmc yices``, depth 2
+     - did not close. The base case passes, and the induction step fails on
+       ``group_out_last_once``.
+     - 5 s
    * - ``repack``, ``prove2`` (not a default task)
-     - as ``prove`` at two lanes
+     - as ``cover`` at two lanes
      - ``abc bmc3``, depth 5
-     - pass, bounded at 5 cycles from reset (steps 0 to 4), one step short
-       of the carried byte of the hard case
-     - 2 min 8 s with ``cover2`` (1 min 37 s in the engine)
+     - pass, bounded at 5 cycles from reset (steps 0 to 4), which reach only
+       the first groups of a chunk
+     - 26 s
    * - ``repack``, ``cover2`` (not a default task)
      - as ``cover`` at two lanes
      - ``smtbmc yices``, depth 12
-     - pass, the three covers reached by step 5
-     - 4 s
-
-The three default tasks of ``repack`` took 3 min 57 s together (2 min 29 s
-CPU) in the last run, almost all of it in the last frame of ``prove``.
+     - pass, the three covers reached by step 6
+     - 15 s
+The four default tasks of ``repack`` took 1 min 50 s and 2 min 44 s together
+in two runs with two engines at a time, on a machine loaded two to three
+times over. The
+helper assertions also pass a bounded check of 6 cycles with every other
+assertion, in 40 s.
 
 The contract checkers were bound in the small top-level build and passed
 the tests ``roundtrip``, ``cts_roundtrip``, ``chunk_any_byte``,
@@ -637,34 +681,40 @@ run with them.
 What is not covered
 ~~~~~~~~~~~~~~~~~~~
 
-The ``repack`` proof is bounded. Six cycles from reset are enough for the
-carried byte of the hard case and for a held block with its tail, but not
-for a long chunk, a full window at the time of a carry, or a carry record
-write that waits behind a full write buffer. The sixth frame alone takes
-about five minutes, so a deeper bound does not fit the budget. k-induction
-needs helper assertions that place the tracked byte in the window, the
-output skid or the carry record, and tie the repacker's shift and byte count
-to the harness's segment addresses. The first of these were tried but made
-the bounded check slower, and they are not in the job.
+The ``repack`` proof is bounded, at 8 cycles for the group contract and the
+segment order and at 7 for the tracked byte. Because headers come a cycle
+ahead of their segments, 7 cycles reach about what 6 did before the harness
+took the segment contract: the carried byte of the hard case and a held
+block with its tail, but not a long chunk, a full window at the time of a
+carry, or a carry record write that waits behind a full write buffer. The
+next step did not finish within 5 minutes in either task on a loaded
+machine, so a deeper bound does not fit the budget.
 
-The segment side of ``repack`` is the harness rules above, not the
-planner's ``sj_seg_contract``, and the composition needs them to follow from
-it. An earlier form of the harness assumed that contract (with free headers
-and plan records as intake writes them) and reached six steps with
-``smtbmc bitwuzla`` in about 2.5 minutes, but not seven in ten. The final
-check has not been run with it. That run also showed that the contract lets
-a failed plan record be cut as a live one after a raced bad chunk, which
-leaves open bytes in the carry record that the next chunk does not take (a
-chunk of 4 bytes into a 20-byte unit, then a 2-byte chunk with
-``open_bytes`` 0). The real planner may never do this, but the contract
-does not say so.
+The helpers of the ``induct`` task cover the repacker's segment state and
+window position, the order of the pieces in flight and the tracked byte in
+the output skid. The induction step then fails on the group contract's own
+state, which no helper ties yet to what is in flight: the chunk framing and
+``out_last`` state (``in_chunk_q``, ``chunk_ctx_q``, ``out_seen_q``)
+against the two skid entries and the repacker's segment, and the held-block
+flag of every context against the segment contract's place. Below these lie
+invariants of the segment contract's places under the intake rules (for
+example that a context with a tail is never left between its held block and
+the tail at the end of its I/O). Without them, the step can start the
+contract in a place that no sequence of records reaches, and the segments it
+then allows are ones the repacker was never meant to take. The tracked byte
+in the window and in the carry record (its write buffer, RAM word and held
+read) also has no helper yet.
 
-The harness also assumes that chunks of the window start on a beat of their
-own and that a chunk's beats are the ones its segments' bytes call for.
-Ingress asserts this only in simulation (``sj_ingress_chk``), because the
-window contract does not see the headers. Contexts at or above ``NumCtx``
-and chunks over 64 bytes are not driven. The piece ``fail`` bit is checked
-in one direction only: a piece holding a byte of a failed beat has it set.
+Besides the contracts, the harness keeps these rules of its own, which no
+contract states: headers of contexts below ``NumCtx`` with at most 64
+bytes, plan records written as intake writes them and only once the
+context's I/O has ended, a failed record never written while a chunk header
+is queued or arriving, at most two chunks in the segment contract, and the
+window addressing. Chunks of the window start on a beat of their own, and a
+chunk's beats are the ones its segments' bytes call for. Ingress asserts
+this only in simulation (``sj_ingress_chk``), because the window contract
+does not see the headers. The piece ``fail`` bit is checked in one direction
+only: a piece holding a byte of a failed beat has it set.
 
 The group contract does not promise that no idle group of a context comes
 between its held block and the tail, because a bad chunk of that context can

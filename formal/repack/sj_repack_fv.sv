@@ -236,6 +236,9 @@ module sj_repack_fv
   logic                       chunk_io_end;
   logic      [ ChunkCntW-1:0] chunks_open;
 
+  // A failed record never meets a bad chunk whose header came before it. The
+  // segment contract lets that chunk's next segment clear the failure, and
+  // the record, which has no tail, is then cut off the block grid.
   assign hdr_ready = 1'b1;
   assign rec_fire   = rec_valid && !io_open[rec_ctx] && (!rec_failed || (chunks_open == '0 && !hdr_valid));
   assign unit_bytes = UnitBytesW'(rec_unit_bytes);
@@ -266,9 +269,6 @@ module sj_repack_fv
     // block, so a record that has not failed ends on a block boundary before
     // its last unit's held block, or at the unit's end
     if (rec_valid) begin
-      // A failed record never meets a bad chunk whose header came before it.
-      // The segment contract lets such a chunk's next segment clear the
-      // failure, and the record is then cut off the block grid.
       assume (unit_bytes >= UnitBytesW'(16) && unit_bytes <= UnitBytesW'(48));
       assume (rec_bytes != '0 && 32'(rec_bytes) <= MaxIo);
       if (!rec_failed) begin
@@ -289,7 +289,6 @@ module sj_repack_fv
   end
 
   // Segment contract, assumed
-
   sj_seg_contract #(
       .Assume    (1'b1),
       .NumCtx    (NumCtx),
@@ -626,7 +625,7 @@ module sj_repack_fv
     end
   end
 
-  // Helpers for the induction, left out of the control task. They tie the
+  // Induction helpers, which only the induct task turns on. They tie the
   // repacker's segment state and window position to the harness's segment
   // records.
   if (Helpers) begin : g_helpers
