@@ -596,10 +596,13 @@ segment reaches the repacker at step 2 and its first group leaves at step 4.
 The ``induct`` task (not a default task) runs k-induction with the helper
 assertions of the harness (``Helpers`` set to 1). They tie the repacker's
 segment register, waiting segment, shift and byte count to the harness's
-segment records and window count, the pieces in the output skid and the
-repacker to the harness's segment order, and the skid's pieces to the
-tracked byte. The base case holds at depth 2, but the induction step still
-fails, first on ``group_out_last_once``. See What is not covered.
+segment records and window count, the segment contract's header queue,
+chunk state and places to those records and to the carry bookkeeping, the
+pieces in the output skid and the repacker to the harness's segment order
+and to the group contract's framing, and the skid's pieces to the tracked
+byte. The base case holds at depth 2 and the helpers pass a bounded check of
+6 cycles with every other assertion, but the induction step still fails.
+See What is not covered.
 
 Results
 ~~~~~~~
@@ -653,7 +656,7 @@ Results
      - as ``cover``, with the helper assertions
      - k-induction, ``smtbmc yices``, depth 2
      - did not close. The base case passes, and the induction step fails on
-       ``group_out_last_once``.
+       a helper, the stream bytes of a context.
      - 5 s
    * - ``repack``, ``prove2`` (not a default task)
      - as ``cover`` at two lanes
@@ -670,7 +673,7 @@ The four default tasks of ``repack`` took 1 min 50 s and 2 min 44 s together
 in two runs with two engines at a time, on a machine loaded two to three
 times over. The
 helper assertions also pass a bounded check of 6 cycles with every other
-assertion, in 40 s.
+assertion (the seventh did not finish in 10 minutes).
 
 The contract checkers were bound in the small top-level build and passed
 the tests ``roundtrip``, ``cts_roundtrip``, ``chunk_any_byte``,
@@ -690,20 +693,20 @@ carry, or a carry record write that waits behind a full write buffer. The
 next step did not finish within 5 minutes in either task on a loaded
 machine, so a deeper bound does not fit the budget.
 
-The helpers of the ``induct`` task cover the repacker's segment state and
-window position, the order of the pieces in flight and the tracked byte in
-the output skid. The induction step then fails on the group contract's own
-state, which no helper ties yet to what is in flight: the chunk framing and
-``out_last`` state (``in_chunk_q``, ``chunk_ctx_q``, ``out_seen_q``)
-against the two skid entries and the repacker's segment, and the held-block
-flag of every context against the segment contract's place. Below these lie
-invariants of the segment contract's places under the intake rules (for
-example that a context with a tail is never left between its held block and
-the tail at the end of its I/O). Without them, the step can start the
-contract in a place that no sequence of records reaches, and the segments it
-then allows are ones the repacker was never meant to take. The tracked byte
-in the window and in the carry record (its write buffer, RAM word and held
-read) also has no helper yet.
+The induction step of the ``induct`` task now fails on the stream bytes of
+a context, where the group contract's place plus the bytes in the skid and
+in the repacker must equal the bytes of the context's segments. The helper
+lacks what a waiting first segment's open bytes are worth when the segment
+ahead of it in the repacker is of the same context, because the harness
+keeps only the latest carry of each context. The next helpers to write are
+that carry per segment in flight, the held-block flag of every context
+against the segment contract's place, the place invariants for a context
+with a tail (the I/O never ends between a held block and its tail), and the
+tracked byte in the window and in the carry record (its write buffer, RAM
+word and held read). The harness numbers segments with 3 bits, which
+cannot wrap within the bounded tasks, but an unbounded proof needs a wider
+number or an invariant that no two segments in flight share one, because
+any number of carry-only segments can pass while the skid is full.
 
 Besides the contracts, the harness keeps these rules of its own, which no
 contract states: headers of contexts below ``NumCtx`` with at most 64

@@ -21,6 +21,7 @@ module sj_repack_fv
     localparam int MaxIo      = 128,
     localparam int ChunkDepth = 2,
     localparam int ChunkCntW  = $clog2(ChunkDepth) + 1,
+    localparam int PtrW       = $clog2(ChunkDepth),
     localparam int EgBytesW   = ChunkBytesW + 1,
     localparam int SerialW    = 3,
     localparam int OrderDepth = 4
@@ -667,6 +668,53 @@ module sj_repack_fv
           end
         end
         assert (u_seg_contract.mid_q == !last_done);
+        assert (32'(u_seg_contract.count_q) <= ChunkDepth);
+        assert (PtrW'(u_seg_contract.wr_ptr_q - u_seg_contract.rd_ptr_q) == PtrW'(u_seg_contract.count_q));
+        assert (!u_seg_contract.mid_q || u_seg_contract.count_q != '0);
+        for (int i = 0; i < ChunkDepth; i++) begin
+          if (PtrW'(i) - u_seg_contract.rd_ptr_q < PtrW'(u_seg_contract.count_q)
+              || 32'(u_seg_contract.count_q) == ChunkDepth) begin
+            assert (32'(u_seg_contract.chunk_q[i].ctx) < NumCtx);
+            assert (u_seg_contract.chunk_q[i].bad ? u_seg_contract.chunk_q[i].bytes == ChunkBytesW'(BeatBytes)
+                    : u_seg_contract.chunk_q[i].bytes != '0
+                      && u_seg_contract.chunk_q[i].bytes <= ChunkBytesW'(MaxChunk));
+          end
+        end
+        if (u_seg_contract.mid_q) begin
+          assert (u_seg_contract.rem_q != '0 && u_seg_contract.rem_q < u_seg_contract.head.bytes);
+          assert (!u_seg_contract.live_q || u_seg_contract.over_q
+                  || IoBytesW'(u_seg_contract.rem_q)
+                     <= u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].left);
+          assert (u_seg_contract.head.ctx == recent_q[0].seg.ctx);
+          assert (u_seg_contract.live_q == !recent_q[0].seg.idle);
+          assert (!u_seg_contract.live_q
+                  || u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].open_bytes == '0);
+        end
+
+        // Open bytes of every context against the carry
+        for (int c = 0; c < NumCtx; c++) begin
+          if (io_open[c]) begin
+            assert (u_seg_contract.place_q[c].unit_bytes >= UnitBytesW'(16)
+                    && u_seg_contract.place_q[c].unit_bytes <= UnitBytesW'(48));
+            if (!u_seg_contract.place_q[c].failed || u_seg_contract.place_q[c].fail_unknown
+                || (u_seg_contract.mid_q && u_seg_contract.live_q && !u_seg_contract.over_q
+                    && !u_seg_contract.wrap_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c))) begin
+              assert (u_seg_contract.place_q[c].unit_left <= u_seg_contract.place_q[c].unit_bytes);
+              assert (4'(u_seg_contract.place_q[c].unit_bytes - u_seg_contract.place_q[c].unit_left)
+                      == u_seg_contract.place_q[c].open_bytes);
+            end
+            if (!u_seg_contract.place_q[c].steal && u_seg_contract.place_q[c].unit_bytes[3:0] != '0) begin
+              assert (u_seg_contract.place_q[c].failed && !u_seg_contract.place_q[c].fail_unknown);
+              assert (!(u_seg_contract.mid_q && u_seg_contract.live_q && !u_seg_contract.over_q
+                        && IndexW'(recent_q[0].seg.ctx) == IndexW'(c)));
+            end
+          end
+          if (!io_open[c]) begin
+            assert (carry_q[c] == '0);
+          end else if (!(u_seg_contract.mid_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c))) begin
+            assert (u_seg_contract.place_q[c].open_bytes == carry_q[c]);
+          end
+        end
 
         // Segment in the repacker
         assert (!dut.next_valid_q || dut.p_valid_q);
@@ -738,6 +786,79 @@ module sj_repack_fv
     assign held[1] = dut.u_out.skid_data_q;
     assign held_valid = {dut.u_out.skid_valid_q, dut.u_out.main_valid_q};
 
+    // Stream bytes of every context: taken, in the skid, still in the
+    // repacker, or waiting in the carry record
+    logic [NumCtx-1:0][PlaceW-1:0] held_bytes;
+    logic [NumCtx-1:0][PlaceW-1:0] held_idle_bytes;
+    logic [NumCtx-1:0][PlaceW-1:0] pend_bytes;
+    logic [NumCtx-1:0][PlaceW-1:0] pend_idle_bytes;
+    logic [       1:0][PlaceW-1:0] slot_place;
+
+    always_comb begin
+      for (int c = 0; c < NumCtx; c++) begin
+        held_bytes[c] = '0;
+        held_idle_bytes[c] = '0;
+        pend_bytes[c] = '0;
+        pend_idle_bytes[c] = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (held_valid[k] && IndexW'(held[k].group.ctx) == IndexW'(c)) begin
+            if (held[k].group.idle) begin
+              held_idle_bytes[c] = held_idle_bytes[c] + PlaceW'(held[k].piece[0].bytes);
+            end else begin
+              held_bytes[c] = held_bytes[c] + PlaceW'(held[k].piece[0].bytes);
+            end
+          end
+        end
+        if (dut.p_valid_q && IndexW'(cur.seg.ctx) == IndexW'(c)) begin
+          if (cur.seg.idle) begin
+            pend_idle_bytes[c] = pend_idle_bytes[c] + PlaceW'(dut.left_q);
+          end else begin
+            pend_bytes[c] = pend_bytes[c] + PlaceW'(dut.left_q);
+          end
+        end
+        if (dut.next_valid_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c)) begin
+          if (recent_q[0].seg.idle) begin
+            pend_idle_bytes[c] = pend_idle_bytes[c] + PlaceW'(recent_q[0].seg.seg_bytes);
+          end else if (dut.p_valid_q && IndexW'(cur.seg.ctx) == IndexW'(c) && !cur.seg.idle) begin
+            pend_bytes[c] = pend_bytes[c] + PlaceW'(recent_q[0].seg.seg_bytes);
+          end else begin
+            pend_bytes[c] = pend_bytes[c] + PlaceW'(next_total);
+          end
+        end
+        if (!(dut.p_valid_q && IndexW'(cur.seg.ctx) == IndexW'(c) && !cur.seg.idle)
+            && !(dut.next_valid_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c)
+                 && !recent_q[0].seg.idle)) begin
+          pend_bytes[c] = pend_bytes[c] + PlaceW'(carry_q[c]);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        slot_place[k] = held[k].group.idle ? u_group_contract.idle_place_q[IndexW'(held[k].group.ctx)]
+            : u_group_contract.place_q[IndexW'(held[k].group.ctx)];
+        if (k == 1 && held[0].group.ctx == held[1].group.ctx
+            && held[0].group.idle == held[1].group.idle) begin
+          slot_place[k] = slot_place[k] + PlaceW'(held[0].piece[0].bytes);
+        end
+      end
+    end
+
+    // Chunk framing of the group contract before each held group and after
+    // the last
+    logic [2:0]           frame_in;
+    logic [2:0][CtxW-1:0] frame_ctx;
+    logic [2:0]           frame_out;
+
+    always_comb begin
+      frame_in[0]  = u_group_contract.in_chunk_q;
+      frame_ctx[0] = u_group_contract.chunk_ctx_q;
+      frame_out[0] = u_group_contract.in_chunk_q && u_group_contract.out_seen_q;
+      for (int k = 0; k < 2; k++) begin
+        frame_in[k+1] = held_valid[k] ? !held[k].group.chunk_last : frame_in[k];
+        frame_ctx[k+1] = held_valid[k] ? held[k].group.ctx : frame_ctx[k];
+        frame_out[k+1] = held_valid[k] ? !held[k].group.chunk_last
+            && ((frame_in[k] && frame_out[k]) || held[k].piece[0].out_last) : frame_out[k];
+      end
+    end
+
     assign cur = dut.next_valid_q ? recent_q[1] : recent_q[0];
     assign cur_total = PosW'(cur.seg.seg_bytes) + (cur.seg.chunk_first ? PosW'(cur.seg.open_bytes) : '0);
     assign cur_pieces = (cur_total >> 4) + PosW'(cur.seg.flush && cur_total[3:0] != '0);
@@ -783,6 +904,28 @@ module sj_repack_fv
           end
         end
         assert (!tracked_out || found);
+        if (dut.p_valid_q) begin
+          if (dut.first_group_q && cur.seg.chunk_first) begin
+            assert (!frame_in[2]);
+          end else begin
+            assert (frame_in[2] == !((cur.seg.chunk_last && !cur.seg.last_piece)
+                || (cur.seg.last_piece && !dut.first_group_q && !cur.seg.flush
+                    && dut.left_q < LeftW'(16))));
+            assert (!frame_in[2] || frame_ctx[2] == cur.seg.ctx);
+          end
+        end else begin
+          assert (frame_in[2] == (recent_valid_q[0] && !recent_q[0].seg.chunk_last
+                                  && !recent_q[0].seg.last_piece));
+          assert (!frame_in[2] || frame_ctx[2] == recent_q[0].seg.ctx);
+        end
+        if (recent_valid_q[0] && !recent_q[0].seg.chunk_last) begin
+          assert (next_pieces != '0);
+        end
+        for (int c = 0; c < NumCtx; c++) begin
+          assert (u_group_contract.place_q[c] + held_bytes[c] + pend_bytes[c] == ctx_bytes_q[c]);
+          assert (u_group_contract.idle_place_q[c] + held_idle_bytes[c] + pend_idle_bytes[c]
+                  == idle_bytes_q[c]);
+        end
         for (int k = 0; k < 2; k++) begin
           if (held_valid[k]) begin
             assert (held[k].lane_valid == '1);
@@ -791,7 +934,14 @@ module sj_repack_fv
             assert (!held[k].piece[0].tail || held[k].piece[0].bytes != PieceBytesW'(16));
             assert (!(held[k].piece[0].hold && held[k].piece[0].tail));
             assert (32'(held[k].group.ctx) < NumCtx);
+            assert (held[k].group.chunk_first == !frame_in[k]);
+            assert (held[k].group.chunk_first || held[k].group.ctx == frame_ctx[k]);
+            assert (!(frame_in[k] && frame_out[k] && !held[k].piece[0].hold));
+            assert (!(held[k].piece[0].out_last && ((frame_in[k] && frame_out[k])
+                                                    || held[k].piece[0].hold)));
             if (tracked_out && track_slot == PosW'(k)) begin
+              assert (IndexW'(held[k].group.ctx) == track_ctx_q
+                      && slot_place[k] + PlaceW'(emit_pos_q[3:0]) == track_place_q);
               assert (held[k].piece[0].data == BlockW'(track_value_q) << {emit_pos_q[3:0], 3'b000});
               assert (held[k].piece[0].bytes == piece_flags.bytes
                       && held[k].piece[0].hold == piece_flags.hold
