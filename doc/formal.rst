@@ -225,7 +225,7 @@ the tasks that are not default come from earlier runs.
        for the tracked byte. The cover reaches a carried byte completed
        after another context's chunk at step 6, and the control copy fails
        at step 4.
-     - 1 min 50 s to 2 min 44 s, run alone
+     - 1 min 2 s to 2 min 44 s, run alone
    * - ``seq``
      - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
        ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
@@ -632,12 +632,12 @@ Results
        window contracts assumed, all but the tracked-byte assertions
      - ``smtbmc bitwuzla``, depth 8
      - pass, bounded at 8 cycles from reset (steps 0 to 7)
-     - 1 min 12 s and 1 min 55 s in two runs
+     - 43 s to 1 min 55 s in three runs
    * - ``repack``, ``prove_byte``
      - as ``prove``, the six tracked-byte assertions only
      - ``smtbmc bitwuzla``, depth 7
      - pass, bounded at 7 cycles from reset (steps 0 to 6)
-     - 1 min 49 s and 2 min 44 s in two runs
+     - 1 min 1 s to 2 min 44 s in three runs
    * - ``repack``, ``cover``
      - as ``prove``, all assertions
      - ``smtbmc yices``, depth 16
@@ -669,8 +669,8 @@ Results
      - ``smtbmc yices``, depth 12
      - pass, the three covers reached by step 6
      - 15 s
-The four default tasks of ``repack`` took 1 min 50 s and 2 min 44 s together
-in two runs with two engines at a time, on a machine loaded two to three
+The four default tasks of ``repack`` took 1 min 2 s to 2 min 44 s together
+in three runs with two engines at a time, on a machine loaded one to three
 times over. The
 helper assertions also pass a bounded check of 6 cycles with every other
 assertion (the seventh did not finish in 10 minutes).
