@@ -29,9 +29,9 @@ module sj_tweak_contract
     input logic       scope_twk_valid,
     input scope_rsp_t scope_twk_rsp,
 
-    input logic             twk_km_rd,
-    input logic [SlotW-1:0] twk_km_slot,
-    input key_rsp_t         km_twk_key,
+    input logic                 twk_km_rd,
+    input logic     [SlotW-1:0] twk_km_slot,
+    input key_rsp_t             km_twk_key,
 
     input logic              twk_seq_lane_valid,
     input logic [BlockW-1:0] twk_seq_lane_block,
@@ -61,7 +61,7 @@ module sj_tweak_contract
 
     // Requests of this direction's planner whose entry has not left, and
     // first tweaks of this direction not yet written
-    output logic [UnitRingW:0] unit_outstanding,
+    output logic [ UnitRingW:0] unit_outstanding,
     output logic [FirstRingW:0] first_outstanding
 );
 
@@ -95,7 +95,7 @@ module sj_tweak_contract
     logic [BlockIdxW-1:0] block;
     logic                 sent;
     logic                 returned;
-    logic [BlockW-1:0]    product;
+    logic [BlockW-1:0]    jumped_tweak;
   } first_t;
 
   localparam int UnitMark = 0;
@@ -184,30 +184,30 @@ module sj_tweak_contract
   end
 
   // Rings of this direction's unit requests and first-tweak requests
-  job_t                  unit_ring_q    [ UnitDepth];
-  logic [ UnitRingW-1:0] unit_wr_q;
-  logic [ UnitRingW-1:0] unit_scope_q;
-  logic [ UnitRingW-1:0] unit_key_q;
-  logic [ UnitRingW-1:0] unit_lane_q;
-  logic [ UnitRingW-1:0] unit_result_q;
-  logic [ UnitRingW-1:0] unit_rd_q;
-  logic [   UnitRingW:0] unit_count_q;
-  logic                  unit_held_q;
+  job_t                    unit_ring_q    [ UnitDepth];
+  logic   [ UnitRingW-1:0] unit_wr_q;
+  logic   [ UnitRingW-1:0] unit_scope_q;
+  logic   [ UnitRingW-1:0] unit_key_q;
+  logic   [ UnitRingW-1:0] unit_lane_q;
+  logic   [ UnitRingW-1:0] unit_result_q;
+  logic   [ UnitRingW-1:0] unit_rd_q;
+  logic   [   UnitRingW:0] unit_count_q;
+  logic                    unit_held_q;
 
-  first_t                first_ring_q   [FirstDepth];
-  logic [FirstRingW-1:0] first_wr_q;
-  logic [FirstRingW-1:0] first_scope_q;
-  logic [FirstRingW-1:0] first_key_q;
-  logic [FirstRingW-1:0] first_lane_q;
-  logic [FirstRingW-1:0] first_result_q;
-  logic [FirstRingW-1:0] first_rd_q;
-  logic [  FirstRingW:0] first_count_q;
+  first_t                  first_ring_q   [FirstDepth];
+  logic   [FirstRingW-1:0] first_wr_q;
+  logic   [FirstRingW-1:0] first_scope_q;
+  logic   [FirstRingW-1:0] first_key_q;
+  logic   [FirstRingW-1:0] first_lane_q;
+  logic   [FirstRingW-1:0] first_result_q;
+  logic   [FirstRingW-1:0] first_rd_q;
+  logic   [  FirstRingW:0] first_count_q;
 
-  logic unit_take;
-  logic unit_pop;
-  logic record_write;
-  logic jump_take;
-  logic jump_back;
+  logic                    unit_take;
+  logic                    unit_pop;
+  logic                    record_write;
+  logic                    jump_take;
+  logic                    jump_back;
 
   assign unit_take = ctx_twk_req_valid[DirIndex] && twk_ctx_req_ready[DirIndex];
   assign unit_pop = twk_seq_tq_valid && seq_twk_tq_ready;
@@ -326,7 +326,7 @@ module sj_tweak_contract
     end
     if (stage_q[ResultAt][UnitMark]) begin
       unit_ring_q[unit_result_q].tweak <= seq_twk_lane_valid ? seq_twk_lane_block : '0;
-      unit_ring_q[unit_result_q].done <= 1'b1;
+      unit_ring_q[unit_result_q].done  <= 1'b1;
     end
   end
 
@@ -393,14 +393,14 @@ module sj_tweak_contract
     end
     if (stage_q[ResultAt][FirstMark]) begin
       first_ring_q[first_result_q].job.tweak <= seq_twk_lane_valid ? seq_twk_lane_block : '0;
-      first_ring_q[first_result_q].job.done <= 1'b1;
+      first_ring_q[first_result_q].job.done  <= 1'b1;
     end
     if (jump_take) begin
       first_ring_q[jump_index].sent <= 1'b1;
     end
     if (jump_back) begin
       first_ring_q[back_index].returned <= 1'b1;
-      first_ring_q[back_index].product <= jump_twk_tweak;
+      first_ring_q[back_index].jumped_tweak <= jump_twk_tweak;
     end
   end
 
@@ -429,10 +429,11 @@ module sj_tweak_contract
   `SJ_CONTRACT(key_read_slot, !twk_km_rd || (twk_km_slot == scope_slot_q))
   `SJ_CONTRACT(lane_in_step, !lane_mine || (twk_seq_lane_valid == cipher_q))
   `SJ_CONTRACT(lane_needs_job, !twk_seq_lane_valid || stage_q[LaneAt][AnyMark])
-  `SJ_CONTRACT(lane_block_is_unit, !(lane_mine && twk_seq_lane_valid) ||
-                                   (twk_seq_lane_block == BlockW'(lane_job.unit)))
-  `SJ_CONTRACT(lane_key_is_read_key, !(lane_mine && twk_seq_lane_valid) ||
-                                     ((twk_seq_lane_key == key_q) && (twk_seq_lane_key256 == key256_q)))
+  `SJ_CONTRACT(lane_block_is_unit,
+               !(lane_mine && twk_seq_lane_valid) || (twk_seq_lane_block == BlockW'(lane_job.unit)))
+  `SJ_CONTRACT(
+      lane_key_is_read_key,
+      !(lane_mine && twk_seq_lane_valid) || ((twk_seq_lane_key == key_q) && (twk_seq_lane_key256 == key256_q)))
 
   // Tweak queue entries in request order, each with its own unit's result
   job_t       unit_head;
@@ -452,14 +453,16 @@ module sj_tweak_contract
   end
 
   `SJ_CONTRACT(unit_tweak_has_result, !twk_seq_tq_valid || ((unit_count_q != '0) && unit_head.done))
-  `SJ_CONTRACT(unit_tweak_of_request, !twk_seq_tq_valid ||
-                                      ((twk_seq_tq.ctx == unit_expect.ctx) && (twk_seq_tq.unit == unit_expect.unit)))
+  `SJ_CONTRACT(
+      unit_tweak_of_request,
+      !twk_seq_tq_valid || ((twk_seq_tq.ctx == unit_expect.ctx) && (twk_seq_tq.unit == unit_expect.unit)))
   `SJ_CONTRACT(unit_tweak_value, !twk_seq_tq_valid || (twk_seq_tq.tweak == unit_expect.tweak))
-  `SJ_CONTRACT(unit_tweak_key, !twk_seq_tq_valid || ((twk_seq_tq.slot == unit_expect.slot) &&
-                                                     (twk_seq_tq.gen == unit_expect.gen) &&
-                                                     (twk_seq_tq.key256 == unit_expect.key256)))
-  `SJ_CONTRACT(unit_tweak_fail, !twk_seq_tq_valid || ((twk_seq_tq.fail == unit_expect.fail) &&
-                                                      (twk_seq_tq.code == unit_expect.code)))
+  `SJ_CONTRACT(
+      unit_tweak_key,
+      !twk_seq_tq_valid || ((twk_seq_tq.slot == unit_expect.slot) && (twk_seq_tq.gen == unit_expect.gen) && (twk_seq_tq.key256 == unit_expect.key256)))
+  `SJ_CONTRACT(
+      unit_tweak_fail,
+      !twk_seq_tq_valid || ((twk_seq_tq.fail == unit_expect.fail) && (twk_seq_tq.code == unit_expect.code)))
 
   // Jump requests carry the lane's result and the start block
   first_t                jump_entry;
@@ -479,10 +482,11 @@ module sj_tweak_contract
   };
 
   `SJ_CONTRACT(jump_has_first_tweak, !jump_offered || jump_found)
-  `SJ_CONTRACT(jump_of_first_tweak, !jump_offered || ((twk_jump_tweak == jump_entry.job.tweak) &&
-                                                      (twk_jump_block == jump_entry.block) &&
-                                                      (twk_jump_tag == jump_tag_expect)))
-  `SJ_CONTRACT(jump_product_has_request, !(jump_twk_valid && (jump_twk_tag[JumpTagW-1] == Dir)) || back_found)
+  `SJ_CONTRACT(
+      jump_of_first_tweak,
+      !jump_offered || ((twk_jump_tweak == jump_entry.job.tweak) && (twk_jump_block == jump_entry.block) && (twk_jump_tag == jump_tag_expect)))
+  `SJ_CONTRACT(jump_product_has_request,
+               !(jump_twk_valid && (jump_twk_tag[JumpTagW-1] == Dir)) || back_found)
 
   // First tweaks reach the record of their direction in request order
   first_t     first_head;
@@ -498,7 +502,7 @@ module sj_tweak_contract
     if (first_head.job.fail) begin
       record_expect.tweak = '0;
     end else if (first_head_jumped) begin
-      record_expect.tweak = first_head.product;
+      record_expect.tweak = first_head.jumped_tweak;
     end else begin
       record_expect.tweak = first_head.job.tweak;
     end
@@ -511,9 +515,9 @@ module sj_tweak_contract
   end
 
   `SJ_CONTRACT(record_to_one_direction, twk_seq_init_valid != 2'b11)
-  `SJ_CONTRACT(record_has_first_tweak, !record_offered ||
-                                       ((first_count_q != '0) && first_head.job.done &&
-                                        (!first_head_jumped || first_head.returned)))
+  `SJ_CONTRACT(
+      record_has_first_tweak,
+      !record_offered || ((first_count_q != '0) && first_head.job.done && (!first_head_jumped || first_head.returned)))
   `SJ_CONTRACT(record_of_request, !record_offered || (twk_seq_init_ctx == first_head.job.ctx))
   `SJ_CONTRACT(record_value, !record_offered || (twk_seq_init_rec == record_expect))
 
