@@ -146,6 +146,11 @@ the context's stream of each piece) for a harness to use. The
      - ``sj_credit_contract``
      - ``egress``, unbounded
      - ``seq``
+   * - unit tweaks ``twk_seq_tq`` and first tweaks ``twk_seq_init``,
+       tweak generator to sequencer
+     - ``sj_tweak_contract``
+     - ``tweak``, unbounded
+     - none. The ``seq`` harness takes every tweak as zero.
 
 Each unit section below gives the properties of the contracts the unit
 drives.
@@ -197,6 +202,14 @@ the tasks that are not default come from earlier runs.
      - ``abc pdr``
      - pass, unbounded
      - 30 s
+   * - ``tweak``
+     - ``sj_tweak_gen`` with its queues and skids, ``NumCtx`` 4, short
+       package, resolver, key port, lane and jump cut, moved values narrowed
+     - k-induction, depth 12
+     - pass, unbounded. The cover reaches a context's next unit after
+       another context's unit, with a jumped first tweak written, at step
+       16, and the control copy fails at step 16.
+     - 2 min 46 s
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
@@ -1713,6 +1726,183 @@ its own as well, by ``egress_buf`` at depths 6 to 48. The package depths of
 80 pieces and 16 headers are proved by neither job. The ``ingress`` job
 needs no bound, because its helper assertions locate every beat in the
 64-entry buffer.
+
+Tweak generator
+---------------
+
+The ``tweak`` job proves ``sj_tweak_gen`` with its request skids, the two
+tweak queues, the first-tweak queue, the block queue and the record skid.
+The scope resolver, the key manager's K_T port, the lane that encrypts ``N``
+and the alpha jump are cut, and their outputs are free. The generator makes
+one tweak per data unit, E_KT(N), for the planner of each direction, and one
+first tweak per descriptor, E_KT(N) times alpha^j, for the tweak record. The
+multiplication by alpha for every block is done by the sequencer, so the
+contract is about the tweak of a unit and of a descriptor, not of a block.
+
+Contract
+~~~~~~~~
+
+``sj_tweak_contract`` covers ``twk_seq_tq`` and ``twk_seq_init`` of one
+direction (parameter ``Dir``), together with the generator's side of the
+scope, K_T read, lane and jump ports. It follows every request from its
+grant through the fixed pipeline. The scope request leaves one cycle after
+the grant and is answered ``ScopeLatency`` cycles later, K_T is read in the
+next cycle, the lane input follows two cycles after the answer, and the lane
+output comes ``LaneLatency`` cycles after that. From the request, the
+answer, the key response and the lane output the checker predicts the queue
+entry or the record. The three requesters
+share one pipeline, and a request may wait in its skid while another is
+granted, so the order of grants cannot be seen at the ports. The checker
+therefore takes the generator's ``grant`` as an input, the only internal
+signal it reads. A request of the other direction only matters to it where
+the two share the scope, key and lane ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``one_grant``, ``unit_grant_has_request``,
+       ``first_grant_has_request``
+     - at most one grant a cycle, and each grant takes a request that is
+       waiting or arrives in that cycle
+   * - ``unit_outstanding_bound``, ``first_outstanding_bound``
+     - no more requests of the direction are outstanding than the skid and
+       the reserved entries hold (``TweakQueueDepth`` + 1 unit requests,
+       ``FirstTweakDepth`` + 1 first tweaks)
+   * - ``scope_request_in_step``, ``scope_request_of_job``,
+       ``scope_request_needs_job``
+     - a scope request leaves exactly one cycle after the grant of a
+       request that did not arrive failed, with its namespace, epoch and
+       unit, and never without a grant
+   * - ``key_read_after_answer``, ``key_read_slot``
+     - K_T is read in the cycle after every answer that did not fail, from
+       the answer's slot
+   * - ``lane_in_step``, ``lane_needs_job``, ``lane_block_is_unit``,
+       ``lane_key_is_read_key``
+     - the lane input is valid exactly for a request that has not failed by
+       its key stage, with block ``{0, N}``, the key word and key size of
+       the response, and never without a grant
+   * - ``unit_tweak_has_result``, ``unit_tweak_of_request``
+     - the queue entries leave in the order of the direction's planner
+       requests, each once, with the request's context and unit, and only
+       after its lane result is known
+   * - ``unit_tweak_value``
+     - the tweak is the lane output for that request, or zero when the
+       entry failed
+   * - ``unit_tweak_key``, ``unit_tweak_fail``
+     - slot, generation and key size are those of the answer and the key
+       response, and the fail bit and code follow the request's own fail
+       bit, then the answer, then the slot check (code 13 for an invalid or
+       closing slot)
+   * - ``jump_has_first_tweak``, ``jump_of_first_tweak``,
+       ``jump_product_has_request``
+     - a jump request whose tag names the direction belongs to the
+       direction's oldest first tweak that has not failed and starts above
+       block 0, and carries that tweak's lane output, ``j`` and its tag. A
+       product comes back only for a request that was sent.
+   * - ``record_to_one_direction``, ``record_has_first_tweak``,
+       ``record_of_request``, ``record_value``
+     - the records of the direction are written in the order of its intake
+       requests, each once, with the request's context, namespace and epoch.
+       The tweak is the jump's product for a start above block 0, the lane
+       output otherwise and zero when the first tweak failed.
+
+Harness
+~~~~~~~
+
+The harness (``formal/tweak/sj_tweak_gen_fv.sv``) asserts the contract for
+both directions. Its input rules are not contracts of any other unit, and
+are the job's gaps:
+
+- a requester holds its request until it is taken, the planner ports carry
+  unit requests of their own direction and the intake port first tweaks
+- the resolver answers exactly ``ScopeLatency`` cycles after each request,
+  with any slot, fail bit and code
+- the key response is free in every cycle
+- the lane's tweak output is valid exactly ``LaneLatency`` cycles after its
+  input, with any value
+- the jump takes one request at a time, while idle, and returns its tag
+  with any product after any delay, as the ``jump`` job proves of
+  ``sj_tweak_jump``
+
+Every value that the generator only moves is narrowed to a few low bits:
+context, namespace, epoch, unit, starting block, slot and generation to two
+bits, the key word, the lane output and the product to eight. The generator
+never branches on these values, except for the test of ``j`` against 0,
+which both widths reach, so a value sent to the wrong place shows in the low
+bits as well.
+
+For the induction the harness ties every place where a request can wait to
+the contract's rings: the request skids, the reservation counters, the
+pointers and occupancy of the three queues, every tweak queue entry, every
+first-tweak and block queue entry, both entries of the record skid and the
+request in the jump. The pipeline between grant and queue needs no helpers,
+because the induction is deeper than the pipeline.
+
+Results
+~~~~~~~
+
+The whole job took 2 min 46 s with two engines at a time on the shared
+machine, and the times below are each task's elapsed time within that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``prove``
+     - ``smtbmc bitwuzla``, k-induction depth 12
+     - pass, unbounded
+     - 2 min 46 s
+   * - ``cover``
+     - ``smtbmc yices``, depth 20
+     - every cover reached, the hard case at step 16
+     - 20 s
+   * - ``control``
+     - ``abc bmc3``, BMC depth 18
+     - the expected failure of ``record_value`` at step 16
+     - 1 min 14 s
+
+The hard case (``next_unit_after_other``) is a unit tweak of the write
+direction for unit ``N + 1`` of a context, after that context's tweak for
+``N`` and a tweak of another context, in a run where a jumped first tweak
+has already been written. ``jumped_read_record`` reaches a jumped first
+tweak written into the read direction's record at step 15.
+
+The control task writes a jumped first tweak with the tweak it had before
+the jump, by a sed edit of a copy of ``sj_tweak_gen`` that is checked with
+``grep -c``. Cover and control run without the helpers, so the control's
+bug shows in a contract property.
+
+Two earlier attempts did not finish. ``abc pdr`` without helpers had proved
+13 of its properties when it stopped at the 5-minute timeout, and k-induction at
+depth 12 with ``smtbmc yices`` did not decide its last step within 5
+minutes. The same induction with ``bitwuzla`` finishes. Before the values
+were narrowed, BMC with ``yices`` needed several minutes for step 11, and
+after it a few seconds.
+
+In simulation both contract instances passed in the small build's
+top-level tests ``roundtrip``, ``cts_roundtrip``, ``random_start``,
+``alpha_jump`` and ``interleave``.
+
+Not covered
+~~~~~~~~~~~
+
+The tweak of a unit is proved to be the lane's output for that unit's
+block ``{0, N}`` and K_T, and the first tweak to be the jump's product. That
+the lane computes AES and that the jump multiplies by alpha^j is left to the
+top-level tests, which compare every ciphertext with OpenSSL, and to the
+unit tests of the lane and the jump. The contract does not state
+setup done or the error report, which ``sj_tweak_gen_chk`` checks in
+simulation. The proof runs at ``NumCtx`` 4 on the short package and with
+the narrowed values above. No job assumes the contract yet, since the
+sequencer proof still takes every tweak as zero.
+
+In simulation the contract is bound as an assertion in both directions of
+``sj_top``.
 
 Properties
 ----------
