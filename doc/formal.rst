@@ -1884,9 +1884,9 @@ minutes. The same induction with ``bitwuzla`` finishes. Before the values
 were narrowed, BMC with ``yices`` needed several minutes for step 11, and
 after it a few seconds.
 
-In simulation both contract instances passed in the small build's
-top-level tests ``roundtrip``, ``cts_roundtrip``, ``random_start``,
-``alpha_jump`` and ``interleave``.
+In simulation both contract instances passed in the top-level tests
+``roundtrip``, ``cts_roundtrip``, ``random_start``, ``alpha_jump`` and
+``interleave`` of the small and the large build.
 
 Not covered
 ~~~~~~~~~~~
