@@ -101,23 +101,23 @@ the context's stream of each piece) for a harness to use. The
    * - chunk headers ``ing_ctx_hdr``, ingress to planner
      - ``sj_hdr_contract``
      - ``ingress``, unbounded
-     - none. The ``planner`` harness writes the same rules itself, for
-       chunks of up to 64 bytes.
+     - ``planner``
    * - chunk buffer window ``cbuf_rpk_*``, inside ``sj_ingress``
      - ``sj_window_contract``
      - ``ingress``, unbounded
      - ``repack``
    * - plan segments ``ctx_ing_seg``, planner to repacker
      - ``sj_seg_contract``
-     - ``planner``, bounded at 8 cycles
-     - none. The ``repack`` harness writes its own segment rules.
+     - ``planner``, bounded at 9 cycles
+     - ``repack``
    * - egress chunk headers ``ctx_eg_hdr``, planner to egress
      - ``sj_eg_hdr_contract``
-     - ``planner``, bounded at 8 cycles
-     - none. The ``egress`` harness writes its own header rules.
+     - ``planner``, bounded at 9 cycles
+     - ``egress``, its port rules only (``Chunks`` 0), because egress does
+       not see the planner's chunk inputs
    * - piece groups ``ing_seq_*``, repacker to sequencer
      - ``sj_group_contract``
-     - ``repack``, bounded at 6 cycles
+     - ``repack``, bounded at 8 cycles (7 for the tracked byte)
      - ``seq``
    * - lane inputs and outputs ``seq_lane_*``, ``lane_seq_*``
      - ``sj_lane_contract``
@@ -127,7 +127,7 @@ the context's stream of each piece) for a harness to use. The
        stealing unit and egress
      - ``sj_piece_contract``
      - ``seq``, unbounded
-     - ``cts``. The ``egress`` harness writes its own piece rules.
+     - ``cts``, ``egress``
    * - recombined pieces against their offer, sequencer to stealing unit
      - ``sj_recomb_issue_contract``
      - ``seq``, unbounded
@@ -136,12 +136,11 @@ the context's stream of each piece) for a harness to use. The
        ``cts_seq_credit``, stealing unit to sequencer
      - ``sj_recomb_contract``
      - ``cts``, unbounded
-     - ``seq``
+     - ``seq``, and ``egress`` for the credit only
    * - ``C_m`` on ``cts_eg_*``, stealing unit to egress
      - ``sj_cm_contract``
      - ``cts``, unbounded
-     - ``seq``, for the credit a tail stands for. The ``egress`` harness
-       writes its own ``C_m`` rules.
+     - ``seq``, for the credit a tail stands for, and ``egress``
    * - egress credits ``eg_seq_credit``, egress to sequencer
      - ``sj_credit_contract``
      - ``egress``, unbounded
@@ -151,6 +150,11 @@ the context's stream of each piece) for a harness to use. The
      - ``sj_tweak_contract``
      - ``tweak``, unbounded
      - none. The ``seq`` harness takes every tweak as zero.
+   * - chunk framing at the egress inputs (headers against the pieces
+       egress keeps)
+     - ``sj_eg_chunk_contract``
+     - no proof, top-level tests only
+     - ``egress``
 
 Each unit section below gives the properties of the contracts the unit
 drives.
@@ -361,35 +365,51 @@ comes from a flop of the receiver.
 The theorem is not yet complete. These are the gaps, each an assumption
 that no proof discharges or a link that is proved only for a bounded time:
 
-- The ``planner`` and ``repack`` proofs are bounded, at 8 and 6 cycles from
-  reset. The segment, egress header and group contracts are therefore
-  proved only for those first cycles, and beyond them they are checked as
-  assertions in the top-level tests alone. The planner stalls in step 8
-  under every solver tried, and the repacker in step 6. Both need helper
-  assertions that tie the plan records and the repacker's window, skid and
-  carry record to the contracts' places.
-- The ``repack`` harness assumes its own segment rules instead of
-  ``sj_seg_contract``, the ``planner`` harness its own chunk header rules
-  instead of ``sj_hdr_contract``, and the ``egress`` harness its own rules
-  for pieces, ``C_m`` and headers instead of ``sj_piece_contract``,
-  ``sj_cm_contract`` and ``sj_eg_hdr_contract``. The rules were written to
-  match, but no proof shows that they follow from the contracts.
-- The egress harness assumes that the pieces of a chunk arrive only after
-  its header, carry its context and add up to its byte count with
-  ``chunk_last`` on the last. No single contract states this. It ties the
-  planner's headers to the segments, groups and pieces of three other
-  units. Nor does any contract bound the credits that ``C_m`` takes, which
-  egress assumes together with the sequencer's own pieces.
+- The ``planner`` and ``repack`` proofs are bounded, the planner at 9
+  cycles from reset and the repacker at 8 (7 for its tracked byte). The
+  segment, egress header and group contracts are therefore proved only for
+  those first cycles, and beyond them they are checked as assertions in the
+  top-level tests alone. No solver finished the next step in 5 to 14
+  minutes. The planner's induction lacks an invariant that ties every queued
+  segment to the place the segment contract expects for it, and the
+  egress header count of a chunk cut in part. The repacker's induction
+  lacks a carry record per segment in flight (the harness keeps only the
+  newest carry of each context), then ties of the group contract's
+  held-block flag and of the tracked byte in the window and carry record.
+- The ``planner`` and ``repack`` harnesses write plan records the way
+  intake does, and only for a context whose I/O has ended. The repack
+  harness also keeps its own rules for the chunk headers it does not
+  receive (a context below ``NumCtx``, at most 64 bytes, at most two chunks
+  outstanding), for the window addressing (every chunk starts on a beat of
+  its own and its beats are the ones its segments call for), and for a
+  failed plan record, which it writes only when no chunk header is queued or
+  arriving. That last rule covers a hole in ``sj_seg_contract``: the
+  contract takes a segment's failed state from its ``fail`` bit while it
+  does not yet know the record, so after a failed record and a raced
+  ``bad`` chunk it expects open bytes that the carry record does not hold.
+- ``sj_eg_chunk_contract`` is assumed by the egress proof and asserted by
+  no proof, only in the top-level tests. It states that the kept pieces of
+  a chunk come after its header, carry its context and add up to its byte
+  count with ``chunk_last`` on the last. To derive it, the piece and group
+  contracts would need a rule for ``chunk_last`` on the piece that ends at
+  the chunk's last egress byte, the egress header contract a chunk start
+  place per header, and every contract the order of chunks across
+  contexts, because egress keeps one header queue for all of them.
 - The ``cts`` job assumes ``tail_after_hold`` of the piece contract, so it no
   longer reaches a tail that finds nothing parked, which only a reset leaves
   behind.
-- Descriptor intake is in no job. The ``planner`` harness writes plan
-  records the way intake does.
-- Every tweak is zero in the sequencer and top-level jobs, so the pairing of
-  a tweak with its block is left to the top-level tests, which compare every
-  ciphertext with OpenSSL. No job proves a property of the tweak generator
-  or of the key manager's read port.
-- The sequencer, repacker and egress proofs run at one lane, and the
+- Descriptor intake is in no job.
+- Every tweak is zero in the sequencer and top-level jobs. The ``tweak``
+  job proves the generator's side (every unit tweak is the lane result for
+  its own context and unit, in the planner's request order, and every first
+  tweak the jump product or lane result, in intake order), on values
+  narrowed to 2 and 8 bits. No job assumes that contract yet, so that a
+  block gets its unit tweak times alpha to the power of its block number,
+  and the swap of the last two tweaks in decryption, rest on the top-level
+  tests, which compare every ciphertext with OpenSSL. The key manager's
+  read port is in no job.
+- The sequencer and egress proofs run at one lane, the repacker at one lane
+  (two lanes bounded at 5 cycles in a task that is not default), and the
   stealing unit at one and two. The large build's two-lane data path is
   checked by the bound contracts in simulation only. Every job runs at
   ``NumCtx`` 4.
