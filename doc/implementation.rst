@@ -712,15 +712,15 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 
      - not routed (c)
    * - ``sj_tweak_gen@small``
-     - 35,134 (synthesis)
-     - 
-     - +24.5 after global route
-     - 
-     - 
-     - +14.9 after global route
-     - 
-     - 
-     - not routed (d)
+     - 46,248 and 3 macros
+     - 6,880
+     - 73.7
+     - 50.9
+     - 394.7
+     - 14.5
+     - 0
+     - 0
+     - pass (d)
    * - ``sj_ctx@small``
      - 29,063 (synthesis)
      - 
@@ -732,15 +732,45 @@ gate-level reset check below, and the small egress netlist its chunk test.
      - 
      - not routed (f)
    * - ``sj_keymgr@small``
-     - 27,533 (synthesis)
+     - 37,637 and 12 macros
+     - 6,890
+     - 29.7
+     - 83.7
+     - 390.2
+     - 8.9
+     - 0
+     - 0
+     - pass (e)
+   * - ``sj_egress@large``
+     - 24,524 (synthesis)
      - 
-     - +41.3 after global route
+     - +197.1 after global route
+     - +23.7 after global route
      - 
      - 
-     - +11.2 after global route
      - 
      - 
-     - not routed (e)
+     - not routed (g)
+   * - ``sj_regs@large``
+     - 31,822 (synthesis)
+     - 
+     - +192.2 after global route
+     - +32.6 after global route
+     - 
+     - 
+     - 
+     - 
+     - not routed (g)
+   * - ``sj_ctx@large``
+     - 36,024 (synthesis)
+     - 
+     - -5.6 after global route
+     - +0.4 after global route
+     - 
+     - 
+     - 
+     - 
+     - fail (h)
 
 (a) Run on RTL from before the S-boxes started sharing
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
@@ -781,8 +811,11 @@ hold repair ended at 0.1 ps on the result RAM's write data and its setup at
 +1.7 ps on the jump tweak output (``twk_jump_tweak``), both after global
 routing. With a 15 ps hold margin and a 30 ps setup target, the clock tree
 step inserted 10,666 hold buffers and met the hold margin, and after
-global routing setup has +24.5 ps and hold +14.9 ps. The unit was not
-routed, because no route slot was free in time.
+global routing setup has +24.5 ps and hold +14.9 ps. Its detailed route
+then passed sign-off with the figures in the table (46,248 cells with the
+hold buffers, above the 40,000 of a layout run only because of them; the
+synthesized netlist has 35,134). The route took 61 minutes on three cores
+and peaked at 13.0 GB.
 
 (e) The key manager was laid out from the RTL in which it starts a load
 from a flop (27,533 cells and 12 macros), first with the settings of that
@@ -792,7 +825,9 @@ BC is already 2.4 ps short on the write data of the tweak key port's RAM
 repairs hold to a 15 ps margin. With it, on the same RTL, the clock tree
 step inserted 6,362 hold buffers (5,014 before) and met the margin, and
 after global routing setup has +41.3 ps and hold +11.2 ps at BC, on the
-write data of the decrypt key port's RAM. Neither run was routed.
+write data of the decrypt key port's RAM. The second run's detailed route
+then passed sign-off with the figures in the table. The route took 95
+minutes on three cores and peaked at 11.2 GB.
 
 (f) Without a margin, the context unit's hold repair ended at 0.0 ps on
 the write data of a planner record RAM (``u_plan_rec``), which routing
@@ -801,12 +836,29 @@ buffers (2,864 before) and met it, and after global routing setup has
 +6.8 ps, on a path into ``u_intake.below_low_cmp_q``, and hold +20.9 ps.
 It was not routed, because no route slot was free in time.
 
+(g) The large egress and register file ran to global routing on the present
+RTL with the settings above, with positive setup and hold at WC by the
+flow's own estimate. Neither was routed, because each route needs about
+10 GB and the two small routes above held the machine's memory.
+
+(h) The large context unit misses setup by 5.6 ps after global routing
+(TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
+the planner's record write buffer (``u_plan_rec``). The header's context
+reaches the buffer's index compare and its fanout-48 select in the cycle it
+arrives, through the header skid's bypass, and the chain of hold buffers the
+input needs at this unit's clock tree delay (about 310 ps) sits on the same
+path. The fix belongs in the RTL: register the chunk header ahead of the
+record read. It was not made, because it changes the planner's timing and
+needs the small and large context layouts and the top-level figures run
+again.
+
 The figures after global routing come from the flow's own estimate of the
-wires. A detailed route needed 5 to 11 GB (ingress 5.2 GB small
-and 7.6 GB large, the decrypt sequencer 10.8 GB), so we ran at most two
-at once beside the other work on the machine, and each took 1.5 to 2 hours
-of wall time there. The large ``sj_egress``, ``sj_ctx`` and ``sj_regs``
-have no run on the present RTL. Their earlier routes were ended by the
+wires. A detailed route needed 5 to 13 GB (ingress 5.2 GB small
+and 7.6 GB large, the decrypt sequencer 10.8 GB, the key manager 11.2 GB
+and the tweak generator 13.0 GB), so we ran at most two at once beside the
+other work on the machine, and each took 1 to 2 hours of wall time there.
+The large ``sj_egress``, ``sj_ctx`` and ``sj_regs`` have no finished
+detailed route on the present RTL (see (g) and (h)). Their earlier routes were ended by the
 kernel's out-of-memory killer (the large ``sj_egress`` twice, at 30% of the
 router's first pass with three other routes beside it, and the large
 ``sj_regs`` at 8.8 GB) or stopped to make room (the large ``sj_egress`` at

@@ -107,8 +107,8 @@ with any data, or by a reset.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress. Bounded: planner at 8 cycles, repacker at 6. The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 14 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc`, `sj_tweak_gen`, `sj_ctx` and `sj_keymgr` small pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_egress`, `sj_ctx` and `sj_regs` have no finished run on the present RTL | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 61.5 minutes on two cores (`taskset -c 0,1`, layouts and other builds running on the other six), 6,643 s of CPU time (user and system), formal included (15.6 minutes of it) | | `.ci/run` under `/usr/bin/time` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 16 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` and `sj_ctx` small and the large `sj_egress` and `sj_regs` pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_ctx` misses setup by 5.6 ps after global routing | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 49.2 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), formal included | | `.ci/run` under `/usr/bin/time` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -125,16 +125,17 @@ a hang. What stands in the way:
 
 - The planner and repacker proofs are bounded, and the composition of the
   unit proofs has gaps (see the known issues).
-- `make pnr` has not passed for its default list. Four small-build entries
-  pass global routing but have no finished detailed route, and three large
-  entries have no finished run on the present RTL (see the known issues).
+- `make pnr` has not passed for its default list. Two small and two large
+  entries pass global routing but have no finished detailed route, and the
+  large `sj_ctx` misses setup (see the known issues).
 
 ## Known issues
 
 - `make pnr` has not passed for its default list of 21 entries. On RTL
-  whose logic has not changed since their runs, 14 entries pass sign-off:
+  whose logic has not changed since their runs, 16 entries pass sign-off:
   `sj_ingress` (both builds), `sj_xts_seq:dec`, `sj_egress`, `sj_cts`,
-  `sj_scope`, `sj_regs` and `sj_tweak_jump` (small), and rounds 1, 2 and 14
+  `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr`
+  (small), and rounds 1, 2 and 14
   of both AES lanes (three of the rounds ran before the S-boxes shared their
   inverter, proved equivalent). `doc/implementation.rst` lists every run
   with its figures.
@@ -144,18 +145,21 @@ a hang. What stands in the way:
   margin costs setup: the large ingress unit went from +145.9 to +74.8 ps at
   WC. The small key manager, tweak generator and context unit now get a 15
   ps margin too, and the encrypt sequencer 20 ps.
-- `sj_xts_seq:enc`, `sj_tweak_gen`, `sj_ctx` and `sj_keymgr` (small) pass
-  global routing with those margins (setup +13.0, +24.5, +6.8 and +41.3 ps,
-  hold +19.9, +14.9, +20.9 and +11.2 ps, the flow's own estimates) but have
-  no finished detailed route. The encrypt sequencer's +13.0 ps (it was
-  +127.9 ps before its margin) may not survive routing. The key manager ran
-  on its present RTL, with the registered load start.
-- The detailed routes need 5 to 11 GB each on a 23 GB machine and 1.2 to
-  1.7 hours each on two or three cores, so at most two can run at once
-  beside the other work. The large `sj_egress`, `sj_ctx` and `sj_regs` have
-  no finished run on the present RTL: earlier runs were ended by the
-  out-of-memory killer or stopped to make room, and none was started in the
-  last set.
+- `sj_xts_seq:enc` and `sj_ctx` (small) pass global routing with those
+  margins (setup +13.0 and +6.8 ps, hold +19.9 and +20.9 ps, the flow's own
+  estimates) but have no finished detailed route. The encrypt sequencer's
+  +13.0 ps (it was +127.9 ps before its margin) may not survive routing.
+  The large `sj_egress` and `sj_regs` pass global routing on the present
+  RTL (setup +197.1 and +192.2 ps) and were not routed either.
+- The large `sj_ctx` misses setup by 5.6 ps after global routing, on a path
+  from the chunk header input into the planner's record write buffer,
+  whose index compare and select see the header in the cycle it arrives,
+  behind a chain of hold buffers. Registering the header ahead of the
+  record read would fix it, and was not done (it changes the planner's
+  timing and needs both context layouts run again).
+- The detailed routes need 5 to 13 GB each on a 23 GB machine and 1 to 2
+  hours each on three cores, so at most two can run at once beside the
+  other work.
 - The head select flop of each tweak generator queue has no reset, because
   the reset flop is too slow for its path to the ports. It loads in every
   cycle, also during reset, and the push that fills an empty queue sets it,
@@ -172,20 +176,21 @@ a hang. What stands in the way:
   of one direction having a contract checker that the driving unit's proof
   asserts and the receiving unit's proof assumes (`doc/formal.rst`,
   "Composition"). The port and chunk buffer, the sequencer, the stealing
-  unit and egress are proved without a bound. The planner is proved only
-  for 8 cycles from reset and the repacker for 6, because every solver
-  tried stalls in the next step (two attempts each). Both need helper
-  assertions that tie their records and queues to the contracts' places.
-  Their covers reach the hard cases, and both contracts are checked as
-  assertions in every top-level test.
-- The composition has gaps, which the formal document lists: the repacker,
-  planner and egress harnesses write their own input rules instead of
-  assuming the neighbour's contract, the egress harness assumes that a
-  chunk's pieces add up to its header's byte count, which no single
-  contract states, descriptor intake and the tweak generator are in no
-  proof (every tweak is zero in the proofs), the sequencer proof assumes
-  that no chunk failing its framing comes between a held block and its
-  tail, and the sequencer, repacker and egress are proved at one lane only.
+  unit, egress and the tweak generator are proved without a bound. The
+  planner is proved only for 9 cycles from reset and the repacker for 8 (7
+  for its tracked byte), because no solver tried finished the next step
+  and two attempts each at an induction did not close. Their covers reach
+  the hard cases, and both contracts are checked as assertions in every
+  top-level test.
+- The composition has gaps, which the formal document lists: the planner
+  and repacker harnesses write plan records the way intake does and the
+  repacker keeps its own rules for headers, window addressing and failed
+  records (the last covers a hole in the segment contract), the egress
+  proof assumes a chunk framing contract that only the top-level tests
+  assert, descriptor intake is in no proof, the sequencer takes every tweak
+  as zero (the tweak generator's own contract is proved, on narrowed
+  values, but assumed nowhere), and the sequencer, repacker and egress are
+  proved at one lane only.
 - The whole-block order tasks (`order` and `order_cover` of
   `formal/top/top.sby`) stay undecided after three attempts (no
   counterexample in frames 0 to 28, every solver stuck in frame 27 to 29),
