@@ -814,8 +814,8 @@ step inserted 10,666 hold buffers and met the hold margin, and after
 global routing setup has +24.5 ps and hold +14.9 ps. Its detailed route
 then passed sign-off with the figures in the table (46,248 cells with the
 hold buffers, above the 40,000 of a layout run only because of them; the
-synthesized netlist has 35,134). The route took 61 minutes on three cores
-and peaked at 13.0 GB.
+synthesized netlist has 35,134). The detailed route took 58 minutes on three
+cores and peaked at 13.3 GB.
 
 (e) The key manager was laid out from the RTL in which it starts a load
 from a flop (27,533 cells and 12 macros), first with the settings of that
@@ -826,8 +826,8 @@ repairs hold to a 15 ps margin. With it, on the same RTL, the clock tree
 step inserted 6,362 hold buffers (5,014 before) and met the margin, and
 after global routing setup has +41.3 ps and hold +11.2 ps at BC, on the
 write data of the decrypt key port's RAM. The second run's detailed route
-then passed sign-off with the figures in the table. The route took 95
-minutes on three cores and peaked at 11.2 GB.
+then passed sign-off with the figures in the table. The detailed route took
+98 minutes on three cores and peaked at 11.5 GB.
 
 (f) Without a margin, the context unit's hold repair ended at 0.0 ps on
 the write data of a planner record RAM (``u_plan_rec``), which routing
@@ -853,13 +853,13 @@ needs the small and large context layouts and the top-level figures run
 again.
 
 The figures after global routing come from the flow's own estimate of the
-wires. A detailed route needed 5 to 13 GB (ingress 5.2 GB small
-and 7.6 GB large, the decrypt sequencer 10.8 GB, the key manager 11.2 GB
-and the tweak generator 13.0 GB), so we ran at most two at once beside the
+wires. A detailed route needed 5 to 14 GB (ingress 5.2 GB small
+and 7.6 GB large, the decrypt sequencer 10.8 GB, the key manager 11.5 GB
+and the tweak generator 13.3 GB), so we ran at most two at once beside the
 other work on the machine, and each took 1 to 2 hours of wall time there.
 The large ``sj_egress``, ``sj_ctx`` and ``sj_regs`` have no finished
-detailed route on the present RTL (see (g) and (h)). Their earlier routes were ended by the
-kernel's out-of-memory killer (the large ``sj_egress`` twice, at 30% of the
+detailed route on the present RTL (see (g) and (h)). Their earlier
+routes were ended by the kernel's out-of-memory killer (the large ``sj_egress`` twice, at 30% of the
 router's first pass with three other routes beside it, and the large
 ``sj_regs`` at 8.8 GB) or stopped to make room (the large ``sj_egress`` at
 7.9 GB in its second pass, the large ``sj_ctx`` at 13.2 GB). Their
