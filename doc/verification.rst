@@ -394,12 +394,13 @@ Test plan
        command cycles the test drove. ``E`` is taken from a run of the same
        load alone, and the closing window of a zeroize from its own done
        interrupt, which the test first checks against ``ZERO_STATUS`` and
-       ``SLOT_STATE`` reads placed on single cycles. A second load must get
-       ``PSLVERR`` when ``LOAD_STATUS`` shows the first load busy in every
-       cycle of its access and must be taken when it shows it idle in every
-       one. Either outcome is accepted when busy clears during the access
-       (two offsets) and after a first load refused by its checks, since
-       the specification gives no cycle for those cases. ``rot_kek_valid``
+       ``SLOT_STATE`` reads placed on single cycles. The register file
+       checks a write against the busy bits in its first access cycle, the
+       cycle whose status a read returns, so a second load must get
+       ``PSLVERR`` when its write completes in ``E + 2`` or earlier and must
+       be taken from ``E + 3`` on. After a first load refused by its checks
+       either outcome is accepted, because the specification gives no end
+       cycle for a refused load. ``rot_kek_valid``
        falls or rises from 3 cycles before to 3 cycles after a load's command
        cycle and in mid-load, and the result follows its value in the cycle
        after the command cycle. ``rot_kek`` holds a wrong value while
@@ -411,6 +412,23 @@ Test plan
        ``ZERO_STATUS`` done must stay set across the loads that follow a
        zeroize. A valid slot must then encrypt a unit as OpenSSL does with
        the model's key, and an empty slot must fail it with code 13
+   * - ``rot_kek_valid`` at key commands that meet
+     - ``key_commands_kek``
+     - a zeroize of a valid slot met by a load of the same slot, with
+       ``rot_kek_valid`` low through the pair at the offsets of
+       ``key_commands_meet``, or falling or rising in one cycle from
+       ``L - 1`` to ``L + 3`` at nine offsets from back to back to past the
+       end of the closing window. A load that sees ``rot_kek_valid`` low in ``L + 1`` must end
+       with 6 also while the slot is closing, because that check comes
+       first, and one that sees it high must end with 5 while the slot is
+       closing and with 1 after. A good XTS-AES-128 load is then met by a
+       zeroize of its slot at the offsets of ``key_commands_meet``, with
+       ``rot_kek_valid`` falling or rising in ``L + 1`` or ``L + 2``. Low in
+       ``L + 1`` must give 6 at every offset. High must give 7 when the
+       zeroize comes before ``E`` and 1 from ``E`` on, with the zeroize
+       emptying the slot again, so a fall after the checks must neither
+       stop the load nor change its done cycle. The model gives the
+       expected result from the value of ``rot_kek_valid`` in ``L + 1``
 
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
@@ -422,11 +440,11 @@ throughput tests, every stealing test, the command tests, the reset tests
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and
 ``regs``, ``scopes``, ``recommit_in_flight``, ``key_load``,
 ``zeroize_traffic``, ``loads_in_flight``, ``alpha_jump``,
-``new_io_after_carry``, ``random_start`` and ``cts_reset_held``.
-``key_commands_meet`` passed on the large build when run by hand on the
-present RTL (50,210 checks). It is
-left out of ``make test`` because it takes about 8 minutes there without
-coverage, close to the 10-minute limit of a test in the coverage run.
+``new_io_after_carry``, ``random_start``, ``cts_reset_held`` and
+``key_commands_kek``. ``key_commands_meet`` passed on the large build when
+run by hand on the present RTL (50,210 checks). It is left out of
+``make test`` because it takes 5 to 8 minutes there without coverage, too
+close to the 10-minute limit of a test in the coverage run.
 ``dv/known_issues.txt`` names the tests that are expected to fail and why.
 
 ``make soak`` runs the ``soak`` test on both builds for each seed in

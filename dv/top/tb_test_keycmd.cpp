@@ -106,7 +106,24 @@ struct PairResult {
   bool open = false;   // the rule allowed either outcome
   bool fixed = false;  // the rule, the status reads or the outcomes themselves left one choice
   bool slverr = false;
+  uint32_t load_result = 0;  // LOAD_STATUS [7:4] once both commands settled
   uint64_t done = UINT64_MAX;
+};
+
+// rot_kek_valid as the load of a pair sees it, with one edge `shift` cycles after the load's
+// command cycle L. The load samples it in L + 1. rot_kek holds a wrong value while rot_kek_valid
+// is low, except in the first low cycle after a fall.
+struct KekPlan {
+  bool low_before = false;
+  bool low_after = false;
+  int64_t shift = 0;
+  bool moves() const { return low_before || low_after; }
+  bool sampled() const { return !(shift <= 1 ? low_after : low_before); }
+  std::string name() const {
+    if (!moves()) return "rot_kek_valid high";
+    if (low_before == low_after) return "rot_kek_valid low";
+    return format("rot_kek_valid %s in L%+" PRId64, low_after ? "falling" : "rising", shift);
+  }
 };
 
 // Only the first command's done interrupt is enabled, so the rise of irq times the first command
@@ -159,6 +176,7 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
   auto compare = [&](uint32_t addr, const char* name) {
     const uint32_t value = env.rd_raw(addr);
     seen += format(" %s 0x%08x", name, value);
+    if (addr == sj::reg::kLoadStatus) result.load_result = value >> 4 & 0xFu;
     for (Branch& b : branches) {
       if (!b.dropped.empty()) continue;
       const sj::ApbExpect e = b.model.read(addr);
@@ -203,15 +221,35 @@ void judge(Env& env, std::vector<Branch>& branches, const std::vector<uint32_t>&
 // 6 on, a status read of the first command's slot or load fits in between.
 PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_t offset,
                     const std::vector<uint32_t>& slots, const std::string& what, const Rule& rule,
-                    bool at_ready = false) {
+                    bool at_ready = false, const KekPlan& kek = KekPlan{}) {
   if (!at_ready) read_slots(env, slots);
   env.wr(sj::reg::kSlotSel, first.slot);
   arm_irq(env, first.load ? sj::kIrqLoadDone : sj::kIrqZeroDone);
   if (at_ready) env.wait_km_ready();
 
+  // rot_kek_valid plan
+  Bytes good;
+  Bytes wrong;
+  uint64_t edge = 0;
+  uint64_t load_cycle = 0;
+  if (kek.moves()) {
+    good = env.kek();
+    wrong = env.random_bytes(32);
+    env.set_kek(kek.low_before ? wrong : good, !kek.low_before);
+    const int64_t load = static_cast<int64_t>(env.cycle() + 2 + (first.load ? 0 : offset));
+    if (load + kek.shift <= static_cast<int64_t>(env.cycle())) {
+      env.fail("test setup: rot_kek_valid edge ahead of the pair");
+    }
+    load_cycle = static_cast<uint64_t>(load);
+    edge = static_cast<uint64_t>(load + kek.shift);
+  }
+
   uint64_t rise = UINT64_MAX;
-  env.set_cycle_hook([&env, &rise] {
+  env.set_cycle_hook([&env, &rise, &kek, &good, &wrong, edge] {
     if (rise == UINT64_MAX && env.top().irq) rise = env.cycle() - 1;
+    if (kek.low_before == kek.low_after) return;
+    if (env.cycle() == edge) env.set_kek(good, !kek.low_after);
+    if (kek.low_after && env.cycle() == edge + 1) env.set_kek(wrong, false);
   });
   PairRun run;
   env.wr(sj::reg::kSlotCmd, first.word);
@@ -226,6 +264,9 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
   const ApbOp op = env.apb(true, sj::reg::kSlotCmd, second.word);
   run.second = env.cycle() - 1;
   if (run.second - run.first != offset) env.fail("test setup: second command off its cycle");
+  if (kek.moves() && (first.load ? run.first : run.second) != load_cycle) {
+    env.fail("test setup: load off the cycle of its rot_kek_valid plan");
+  }
   run.after_value = env.rd_raw(status_addr);
   run.slverr = op.slverr;
 
@@ -235,9 +276,16 @@ PairResult run_pair(Env& env, const KeyCmd& first, const KeyCmd& second, uint64_
   } else {
     branches[1].model.zeroize_finished();
   }
+  // The branches are copied after the status read, when a later edge has already reached the
+  // model, so a second load is given the value of L + 1 by hand. A first load met the model in
+  // L + 1 and needs no help.
   for (Branch& b : branches) {
+    if (kek.moves() && second.load) b.model.set_kek(good.data(), kek.sampled());
     const sj::ApbExpect e = b.model.write(sj::reg::kSlotCmd, second.word, 0xF);
     if (e.slverr != op.slverr) drop(b, format("PSLVERR %d on the second command", op.slverr));
+    if (kek.moves()) {
+      b.model.set_kek(kek.low_after ? wrong.data() : good.data(), !kek.low_after);
+    }
   }
   settle(env, branches);
   env.set_cycle_hook(nullptr);
@@ -326,8 +374,9 @@ Rule zeroize_load_rule(bool same_slot) {
   };
 }
 
-// Two loads. The second is refused with PSLVERR when LOAD_STATUS shows the first busy in every
-// cycle of its access and accepted when it shows it idle in every one.
+// Two loads. The register file checks a write against the busy bits in the first access cycle,
+// the cycle whose status a read returns, so the second load gets PSLVERR exactly when a
+// LOAD_STATUS read in its first access cycle would show busy, up to a write completing in E + 2.
 Rule load_load_rule(bool first_refused) {
   return [first_refused](Env& env, const PairRun& run) {
     // The specification gives no end cycle for a load refused by its checks
@@ -338,11 +387,7 @@ Rule load_load_rule(bool first_refused) {
     }
     const uint64_t end = run.done - 2;
     check_load_busy(env, run, end - run.first);
-    if (run.second <= end + 1) return Pick::Running;
-    if (run.second >= end + 4) return Pick::Finished;
-
-    // Busy clears inside the access, and no rule gives the cycle whose busy bit the write takes
-    return Pick::Either;
+    return run.second <= end + 2 ? Pick::Running : Pick::Finished;
   };
 }
 
@@ -425,7 +470,8 @@ class Sweep {
   Sweep(Env& env, std::string name, uint64_t done)
       : env_(env), name_(std::move(name)), done_(done) {}
   void add(uint64_t offset, const PairResult& result) {
-    Span& span = spans_[result.outcome + (result.slverr ? " (PSLVERR)" : "")];
+    Span& span = spans_[format("%s (load result %u%s)", result.outcome.c_str(), result.load_result,
+                               result.slverr ? ", PSLVERR" : "")];
     span.first = std::min(span.first, offset);
     span.last = std::max(span.last, offset);
     span.count++;
@@ -755,6 +801,74 @@ void restage_during_load(Env& env) {
   }
 }
 
+void restore_kek(Env& env, const Bytes& kek) {
+  env.set_kek(kek, true);
+  env.rd(sj::reg::kStatus);
+}
+
+// Zeroize of a valid slot met by a load of it with rot_kek_valid low in L + 1, or changing near
+// it. Low in L + 1 must give 6 also while the slot is closing, because that check comes first.
+void zeroize_then_load_kek(Env& env, const KekPlan& plan, bool every_offset) {
+  const std::vector<uint32_t> slots = {kSlotA};
+  const Bytes kek = env.kek();
+  const bool key256 = env.chance(50);
+  auto prepare = [&] {
+    env.load_key(kSlotA, !key256, env.random_key(!key256));
+    LoadCmd load = make_load(env, kSlotA, key256, Wrap::Good);
+    stage(env, load);
+    return load;
+  };
+  prepare();
+  const uint64_t done = solo(env, zeroize_of(kSlotA));
+  check_and_empty(env, slots);
+
+  // Without every offset, the ends of the closing window and a few points inside it
+  std::set<uint64_t> list;
+  if (every_offset) {
+    for (uint64_t offset : offsets(done)) list.insert(offset);
+  } else {
+    list = {3, 4, 6, done / 2, done - 5, done - 4, done - 3, done - 2, done + 2};
+  }
+
+  const Rule rule = zeroize_load_rule(true);
+  Sweep sweep(env, format("zeroize of a valid slot then load (XTS-AES-%d) of it, %s",
+                        key256 ? 256 : 128, plan.name().c_str()),
+              done);
+  for (uint64_t offset : list) {
+    LoadCmd load = prepare();
+    sweep.add(offset, run_pair(env, zeroize_of(kSlotA), load_of(load), offset, slots,
+                               "zeroize then load, " + plan.name(), rule, false, plan));
+    restore_kek(env, kek);
+    check_and_empty(env, slots);
+  }
+}
+
+// Load met by a zeroize of its slot while rot_kek_valid changes next to L + 1. Its value in
+// L + 1 decides between a refusal (6) and a load past its checks (7, or the unwrap's result).
+void load_then_zeroize_kek(Env& env, const KekPlan& plan) {
+  const std::vector<uint32_t> slots = {kSlotA};
+  const Bytes kek = env.kek();
+  auto prepare = [&] {
+    LoadCmd load = make_load(env, kSlotA, false, Wrap::Good);
+    stage(env, load);
+    return load;
+  };
+  const uint64_t done = solo(env, load_of(prepare()));
+  check_and_empty(env, slots);
+
+  const Rule rule = load_zeroize_rule(true, !plan.sampled(), done - 2);
+  Sweep sweep(env, format("load (good, XTS-AES-128) then zeroize of its slot, %s",
+                        plan.name().c_str()),
+              done);
+  for (uint64_t offset : offsets(done)) {
+    LoadCmd load = prepare();
+    sweep.add(offset, run_pair(env, load_of(load), zeroize_of(kSlotA), offset, slots,
+                               "load then zeroize, " + plan.name(), rule, false, plan));
+    restore_kek(env, kek);
+    check_and_empty(env, slots);
+  }
+}
+
 void commit_namespaces(Env& env) {
   env.commit_ns(kNsA, linear_ns(kSlotA, 512));
   env.commit_ns(kNsB, linear_ns(kSlotB, 512));
@@ -870,8 +984,29 @@ void key_commands_meet(Env& env) {
   env.check_status_regs();
 }
 
+void key_commands_kek(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Always);
+  env.set_capture(true);
+  commit_namespaces(env);
+
+  // A fall is {high, low, shift} and a rise {low, high, shift}
+  zeroize_then_load_kek(env, KekPlan{true, true, 0}, true);
+  for (bool fall : {true, false}) {
+    for (int64_t shift = -1; shift <= 3; shift++) {
+      zeroize_then_load_kek(env, KekPlan{!fall, fall, shift}, false);
+    }
+  }
+  for (bool fall : {true, false}) {
+    for (int64_t shift : {1, 2}) load_then_zeroize_kek(env, KekPlan{!fall, fall, shift});
+  }
+  env.check_status_regs();
+}
+
 const int registered[] = {
     register_test("key_commands_meet", 701, key_commands_meet),
+    register_test("key_commands_kek", 702, key_commands_kek),
 };
 
 }  // namespace

@@ -100,7 +100,9 @@ TOP_TESTS += \
 # The large build's key_commands_meet takes about 8 minutes without coverage, too close to
 # the 10-minute limit of a coverage run, so it runs by hand.
 TOP_TESTS += \
-  small:key_commands_meet
+  small:key_commands_meet \
+  small:key_commands_kek \
+  large:key_commands_kek
 
 # Longer random runs on more seeds: make soak SOAK_SEEDS="1 2 3" SOAK_CYCLES=2000000.
 # SOAK_ARGS=+tails=0 keeps every unit a whole number of blocks.
