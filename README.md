@@ -244,7 +244,7 @@ from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
 its line), `formal` (every default task, which leaves out the top-level order tasks, see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 93
+once, with line and user coverage, and runs the 16 unit tests and the 95
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test, when lines or branches of `rtl/` fall below 90%, or when
