@@ -593,7 +593,12 @@ the second. ``pprot`` is
 ignored. ``PSLVERR`` is returned for an address with no register, a write to
 a read-only register, a command while the engine it needs is busy or not
 ready, a slot operation other than 1 or 2, and a write to a command register
-without all four ``pstrb`` bits. Such a write changes nothing. Byte strobes apply to read-write registers.
+without all four ``pstrb`` bits. Such a write changes nothing. A command
+write is checked against its engine's busy bit in the first cycle of the
+access phase, the cycle whose value a read returns. A load whose
+``SLOT_CMD`` write completes in cycle ``E + 2`` or earlier (``E`` as in Key
+slots) is therefore answered with ``PSLVERR``, and one that completes in
+``E + 3`` or later is taken. Byte strobes apply to read-write registers.
 Reserved bits read as zero.
 
 .. list-table::
