@@ -51,9 +51,10 @@ module sj_aes_lane_tb
 
   // Key window of each pipeline register, zero or not
   for (genvar r = 1; r <= LaneLatency / 2; r++) begin : g_stage_key
-    assign stage_key_zero[2*r-2] = {u_lane.g_round[r].g_cipher.u_round.sub_q.key,
-                                    u_lane.g_round[r].g_cipher.u_round.sub_q.sub_word} == '0;
-    assign stage_key_zero[2*r-1] = u_lane.g_round[r].g_cipher.u_round.mix_q.key == '0;
+    assign stage_key_zero[2*r-2] =
+        {u_lane.g_round[r].g_cipher.u_round.u_key_step.sub_q.key,
+         u_lane.g_round[r].g_cipher.u_round.u_key_step.sub_q.sub_word} == '0;
+    assign stage_key_zero[2*r-1] = u_lane.g_round[r].g_cipher.u_round.u_key_step.mix_q.key == '0;
   end
 
 endmodule

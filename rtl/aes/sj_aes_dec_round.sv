@@ -1,8 +1,8 @@
-// One round of the inverse cipher in two stages, with the key schedule run
-// one step backward. The first stage holds InvShiftRows, InvSubBytes and the
-// SubWord of the key window, and the second AddRoundKey, InvMixColumns and
-// the rest of the backward step. AES-128 blocks take their final round in
-// round 10 and pass unchanged through rounds 11 to 14.
+// One round of the inverse cipher in two stages. The first stage holds
+// InvShiftRows and InvSubBytes, and the second AddRoundKey and InvMixColumns
+// with the round key from the key step beside it, which runs the schedule
+// backward. AES-128 blocks take their final round in round 10 and pass
+// unchanged through rounds 11 to 14.
 module sj_aes_dec_round
   import sj_pkg::*;
   import sj_aes_pkg::*;
@@ -21,41 +21,20 @@ module sj_aes_dec_round
 );
 
   localparam int ByteCount = BlockW / 8;
-  localparam int WordBytes = WordW / 8;
 
-  // Round r uses round key 10 - r for AES-128 and 14 - r for AES-256. The
-  // backward step derives key j - 2 (AES-256) or j - 1 (AES-128) from key j.
   localparam bit Only256 = Round > Rounds128;
   localparam bit Last128 = Round == Rounds128;
   localparam bit Last256 = Round == Rounds;
-  localparam logic [7:0] Rcon128 = round_constant(Rounds128 + 1 - Round);
-  localparam logic [7:0] Rcon256 = round_constant((Rounds + 1 - Round) / 2);
-  localparam bit Rotate256 = (Round % 2) == 1;
-
-  typedef struct packed {
-    logic              key256;
-    logic [WordW-1:0]  sub_word;
-    key_window_t       key;
-    logic [BlockW-1:0] state;
-  } sub_stage_t;
-
-  typedef struct packed {
-    logic              key256;
-    key_window_t       key;
-    logic [BlockW-1:0] state;
-  } mix_stage_t;
-
-  sub_stage_t sub_d;
-  sub_stage_t sub_q;
-  mix_stage_t mix_d;
-  mix_stage_t mix_q;
 
   logic [BlockW-1:0] sub_input;
   logic [BlockW-1:0] shifted;
   logic [BlockW-1:0] sub_bytes;
-  logic [WordW-1:0] key_word;
-  logic [WordW-1:0] sub_word;
-  logic pass_sub;
+  logic [BlockW-1:0] sub_state_d;
+  logic [BlockW-1:0] sub_state_q;
+  logic [BlockW-1:0] mix_state_d;
+  logic [BlockW-1:0] mix_state_q;
+  logic sub_key256;
+  logic [BlockW-1:0] round_key;
 
   // InvShiftRows and InvSubBytes, with the initial AddRoundKey folded into round 1
   if (Round == 1) begin : g_first_key
@@ -73,90 +52,54 @@ module sj_aes_dec_round
     );
   end
 
-  // The word before the window's oldest key goes through SubWord. For AES-128
-  // that word is recovered from the two top words of the current key.
-  if (Only256) begin : g_word_256
-    assign key_word = in_key.high[BlockW-1-:WordW];
-  end else begin : g_word_any
-    assign key_word = in_key256 ? in_key.high[BlockW-1-:WordW]
-        : in_key.low[BlockW-1-:WordW] ^ in_key.low[BlockW-WordW-1-:WordW];
-  end
+  assign sub_state_d = (Only256 && !in_key256) ? sub_input : sub_bytes;
 
-  for (genvar i = 0; i < WordBytes; i++) begin : g_sub_word
-    sj_aes_sbox u_sbox (
-        .in_byte (key_word[8*i+:8]),
-        .out_byte(sub_word[8*i+:8])
-    );
-  end
-
-  assign pass_sub = Only256 && !in_key256;
-
-  always_comb begin
-    sub_d.key256 = in_key256;
-    sub_d.sub_word = sub_word;
-    sub_d.key = in_key;
-    sub_d.state = pass_sub ? sub_input : sub_bytes;
-  end
-
-  // The key window and SubWord load zeros in every cycle that brings no
-  // block, so a stage that holds no block keeps no key behind.
   always_ff @(posedge clk) begin
     if (sub_enable) begin
-      sub_q <= sub_d;
-    end else begin
-      sub_q.sub_word <= '0;
-      sub_q.key <= '0;
+      sub_state_q <= sub_state_d;
     end
   end
 
-  // Backward key schedule step
-  logic [ WordW-1:0] temp128;
-  logic [ WordW-1:0] temp256;
-  logic [ WordW-1:0] temp;
-  logic [BlockW-1:0] expanded;
-  logic [BlockW-1:0] round_key;
-
-  assign temp128 = rot_word(sub_q.sub_word) ^ WordW'(Rcon128);
-  assign temp256 = Rotate256 ? rot_word(sub_q.sub_word) ^ WordW'(Rcon256) : sub_q.sub_word;
-  assign temp = (sub_q.key256 || Only256) ? temp256 : temp128;
-  assign expanded = expand_backward(sub_q.key.low, temp);
-  assign round_key = sub_q.key256 ? sub_q.key.high : expanded;
+  sj_aes_key_step #(
+      .Round  (Round),
+      .Decrypt(1'b1)
+  ) u_key_step (
+      .clk       (clk),
+      .sub_enable(sub_enable),
+      .mix_enable(mix_enable),
+      .in_key    (in_key),
+      .in_key256 (in_key256),
+      .sub_key256(sub_key256),
+      .round_key (round_key),
+      .out_key   (out_key),
+      .out_key256(out_key256)
+  );
 
   // AddRoundKey and InvMixColumns
   logic [BlockW-1:0] keyed;
   logic final_round;
   logic pass_mix;
 
-  assign keyed = sub_q.state ^ round_key;
-  assign final_round = sub_q.key256 ? Last256 : Last128;
-  assign pass_mix = Only256 && !sub_q.key256;
+  assign keyed = sub_state_q ^ round_key;
+  assign final_round = sub_key256 ? Last256 : Last128;
+  assign pass_mix = Only256 && !sub_key256;
 
   always_comb begin
-    mix_d.key256 = sub_q.key256;
-    if (sub_q.key256 || Only256) begin
-      mix_d.key = '{high: expanded, low: sub_q.key.high};
-    end else begin
-      mix_d.key = '{high: sub_q.key.high, low: expanded};
-    end
     if (pass_mix) begin
-      mix_d.state = sub_q.state;
+      mix_state_d = sub_state_q;
     end else if (final_round) begin
-      mix_d.state = keyed;
+      mix_state_d = keyed;
     end else begin
-      mix_d.state = inv_mix_columns(keyed);
+      mix_state_d = inv_mix_columns(keyed);
     end
   end
 
   always_ff @(posedge clk) begin
     if (mix_enable) begin
-      mix_q <= mix_d;
-    end else begin
-      mix_q.key <= '0;
+      mix_state_q <= mix_state_d;
     end
   end
 
-  assign out_state = mix_q.state;
-  assign out_key = mix_q.key;
-  assign out_key256 = mix_q.key256;
+  assign out_state = mix_state_q;
 
 endmodule

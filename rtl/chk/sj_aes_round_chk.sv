@@ -1,4 +1,4 @@
-// Key clearing checks for the forward and inverse round modules
+// Key clearing checks for the key step of both lanes
 module sj_aes_round_chk
   import sj_pkg::*;
   import sj_aes_pkg::*;
@@ -23,16 +23,7 @@ module sj_aes_round_chk
 
 endmodule
 
-bind sj_aes_enc_round sj_aes_round_chk u_aes_round_chk (
-    .clk       (clk),
-    .sub_enable(sub_enable),
-    .mix_enable(mix_enable),
-    .sub_key   (sub_q.key),
-    .sub_word  (sub_q.sub_word),
-    .mix_key   (mix_q.key)
-);
-
-bind sj_aes_dec_round sj_aes_round_chk u_aes_round_chk (
+bind sj_aes_key_step sj_aes_round_chk u_aes_round_chk (
     .clk       (clk),
     .sub_enable(sub_enable),
     .mix_enable(mix_enable),
