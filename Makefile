@@ -129,7 +129,7 @@ PNR_UNITS ?= sj_ingress@small sj_egress@small sj_ctx@small sj_regs@small sj_scop
   sj_keymgr@small sj_aes_enc_round:1 sj_aes_enc_round:2 sj_aes_enc_round:14 sj_aes_dec_round:1 \
   sj_aes_dec_round:2 sj_aes_dec_round:14 sj_ingress@large sj_egress@large sj_ctx@large sj_regs@large
 PNR_CORES ?= 2
-.PHONY: synth pnr unit-paths
+.PHONY: synth pnr unit-paths round-equiv
 synth:
 	@mkdir -p $(BUILD)/synth
 	iverilog -g2012 -o $(BUILD)/synth/ram.vvp -s sj_ram_asap7_tb syn/tb/sj_ram_asap7_tb.sv \
@@ -145,6 +145,10 @@ synth:
 
 pnr:
 	@NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
+
+# Equivalence of the AES round modules with the RTL of their layouts (ROUND_BASE)
+round-equiv:
+	@BUILD=$(BUILD) bash syn/round_equiv.sh $(ROUND_BASE)
 
 # Only the check of pnr that no input port reaches an output port through logic alone
 unit-paths:

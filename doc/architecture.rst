@@ -652,15 +652,17 @@ Each lane is 14 round modules in a row, two pipeline stages a round, so a
 block leaves exactly 28 cycles after it enters. ``sj_lane_ctl`` carries the
 valid bits and tags beside the data, and its per-stage enables gate the data
 flops, which have no reset. The first stage of a round holds the 16 state
-S-boxes and the 4 key S-boxes, with the initial AddRoundKey folded into round
-1. The second holds ShiftRows and MixColumns (InvMixColumns in the decrypt
-lane), AddRoundKey and the XOR part of the key step. Every stage carries a
-256-bit key window, the previous and current round key for AES-256 and the
-last round key for AES-128, so each round expands its own key from the
-block's key (backward in the decrypt lane) and consecutive blocks can change
-key and size with no bubble. AES-128 blocks take their final round in round
-10 and pass unchanged through rounds 11 to 14. The S-boxes invert in
-GF((2^4)^2), with the affine map folded into the basis changes.
+S-boxes and the 4 key S-boxes, with the initial AddRoundKey folded into
+round 1. The second holds ShiftRows and MixColumns (InvMixColumns in the
+decrypt lane), AddRoundKey and the XOR part of the key step. The key step of
+both lanes, SubWord included, is one module (``sj_aes_key_step``) with the
+direction as a parameter. Every stage carries a 256-bit key window, the
+previous and current round key for AES-256 and the last round key for
+AES-128, so each round expands its own key from the block's key (backward in
+the decrypt lane) and consecutive blocks can change key and size with no
+bubble. AES-128 blocks take their final round in round 10 and pass unchanged
+through rounds 11 to 14. The S-boxes invert in GF((2^4)^2), with the affine
+map folded into the basis changes.
 
 The state flops load only with a block, but the key window and the key
 S-box output load zeros in every cycle that brings no block. A stage that

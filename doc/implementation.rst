@@ -548,6 +548,14 @@ and removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
 
+The AES round entries were run before the key schedule of a round moved
+into ``sj_aes_key_step``, which both lanes now share. ``make round-equiv``
+(``syn/round_equiv.sh``) proves the present ``sj_aes_enc_round`` and
+``sj_aes_dec_round`` equivalent in Yosys to the RTL that was laid out, for
+rounds 1, 2, 10, 11 and 14. It pairs the flops of the two versions, so
+every output and every flop input is proved equal from any common state.
+The round layouts stand on this proof and were not run again.
+
 .. list-table::
    :header-rows: 1
 
@@ -774,7 +782,7 @@ gate-level reset check below, and the small egress netlist its chunk test.
 
 (a) Run on RTL from before the S-boxes started sharing
 ``sj_aes_field_inv``. A SAT miter in Yosys proved both S-boxes equivalent
-before and after, and the round modules have not changed otherwise. Round 1
+before and after, and the round logic has not changed otherwise. Round 1
 of both lanes was laid out again on the present RTL and gave exactly the
 figures of its earlier run.
 
