@@ -52,7 +52,6 @@ module sj_aes_key_step
   logic [WordW-1:0] key_word;
   logic [WordW-1:0] sub_word;
 
-  // Word for SubWord
   // Going backward, the AES-128 word before the oldest key is recovered from
   // the two top words of the current key.
   if (Only256) begin : g_word_256
