@@ -146,7 +146,8 @@ synth:
 pnr:
 	@NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
 
-# Equivalence of the AES round modules with the RTL of their layouts (ROUND_BASE)
+# Equivalence of the AES round modules with an earlier revision (ROUND_BASE), by default
+# the RTL that their layouts ran on
 round-equiv:
 	@BUILD=$(BUILD) bash syn/round_equiv.sh $(ROUND_BASE)
 
