@@ -7,13 +7,16 @@
 // compared with every buffered entry and with the write of its own cycle, and
 // the youngest match replaces the RAM word. We keep a held result as an
 // override beside the RAM output, which relies on the RAM wrapper holding its
-// read data while rd_en is low.
+// read data while rd_en is low. FlatHitSelect is for a user whose rd_ctx
+// arrives late: the youngest match is then picked by a one-hot AND-OR and
+// the override data loads on every read.
 module sj_rec_wbuf
   import sj_pkg::*;
 #(
     parameter  int Width   = 128,
     parameter  int NumCtx  = 64,
     parameter  int Entries = 2,
+    parameter  bit FlatHitSelect = 1'b0,
     localparam int IndexW  = (NumCtx > 1) ? $clog2(NumCtx) : 1,
     localparam int EntryW  = (Entries > 1) ? $clog2(Entries) : 1
 ) (
@@ -115,19 +118,69 @@ module sj_rec_wbuf
   end
 
   // Youngest match, the write of this cycle last
-  always_comb begin
-    read_hit = 1'b0;
-    read_hit_data = entry_data_q[0];
-    for (int i = 0; i < Entries; i++) begin
-      if (entry_valid_q[i] && entry_index_q[i] == rd_index) begin
-        read_hit = 1'b1;
-        read_hit_data = entry_data_q[i];
+  if (FlatHitSelect) begin : g_flat_hit
+    logic [Entries:0] match;
+    logic [Entries:0] pick;
+
+    always_comb begin
+      for (int i = 0; i < Entries; i++) begin
+        match[i] = entry_valid_q[i] && entry_index_q[i] == rd_index;
+      end
+      match[Entries] = wr_fire && wr_index == rd_index;
+
+      // Younger matches mask older ones
+      for (int i = 0; i <= Entries; i++) begin
+        pick[i] = match[i];
+        for (int j = i + 1; j <= Entries; j++) begin
+          if (match[j]) begin
+            pick[i] = 1'b0;
+          end
+        end
+      end
+
+      read_hit = |match;
+      read_hit_data = {Width{pick[Entries]}} & wr_data;
+      for (int i = 0; i < Entries; i++) begin
+        read_hit_data = read_hit_data | ({Width{pick[i]}} & entry_data_q[i]);
       end
     end
-    if (wr_fire && wr_index == rd_index) begin
-      read_hit = 1'b1;
-      read_hit_data = wr_data;
+
+    // The data loads on every read, also after a miss, where override_q is
+    // cleared and hides it. Its enable then does not wait for the compare.
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        override_data_q <= read_hit_data;
+      end else if (held_q && wr_fire && wr_index == held_index_q) begin
+        override_data_q <= wr_data;
+      end
     end
+
+  end else begin : g_priority_hit
+    always_comb begin
+      read_hit = 1'b0;
+      read_hit_data = entry_data_q[0];
+      for (int i = 0; i < Entries; i++) begin
+        if (entry_valid_q[i] && entry_index_q[i] == rd_index) begin
+          read_hit = 1'b1;
+          read_hit_data = entry_data_q[i];
+        end
+      end
+      if (wr_fire && wr_index == rd_index) begin
+        read_hit = 1'b1;
+        read_hit_data = wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        if (read_hit) begin
+          override_data_q <= read_hit_data;
+        end
+      end else if (held_q && wr_fire && wr_index == held_index_q) begin
+        override_data_q <= wr_data;
+      end
+    end
+
   end
 
   // Held read
@@ -149,16 +202,6 @@ module sj_rec_wbuf
           override_q <= 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      if (read_hit) begin
-        override_data_q <= read_hit_data;
-      end
-    end else if (held_q && wr_fire && wr_index == held_index_q) begin
-      override_data_q <= wr_data;
     end
   end
 

@@ -140,10 +140,14 @@ module sj_planner
       .out_data (hdr_in)
   );
 
+  // The read context comes from the header port through the skid bypass,
+  // late in the cycle after the input's hold buffers, so the buffer uses its
+  // flat hit select. The large layout missed setup on this path without it.
   sj_rec_wbuf #(
-      .Width  (RecW),
-      .NumCtx (NumCtx),
-      .Entries(2)
+      .Width        (RecW),
+      .NumCtx       (NumCtx),
+      .Entries      (2),
+      .FlatHitSelect(1'b1)
   ) u_plan_rec (
       .clk        (clk),
       .rst_n      (rst_n),
