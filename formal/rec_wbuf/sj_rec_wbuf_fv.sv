@@ -2,10 +2,11 @@
 module sj_rec_wbuf_fv
   import sj_pkg::*;
 #(
-    parameter  int Entries = 2,
-    parameter  int NumCtx  = 4,
-    parameter  int Width   = 4,
-    localparam int IndexW  = $clog2(NumCtx)
+    parameter  int Entries       = 2,
+    parameter  bit LateHitSelect = 1'b0,
+    parameter  int NumCtx        = 4,
+    parameter  int Width         = 4,
+    localparam int IndexW        = $clog2(NumCtx)
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -41,9 +42,10 @@ module sj_rec_wbuf_fv
   end
 
   sj_rec_wbuf #(
-      .Width  (Width),
-      .NumCtx (NumCtx),
-      .Entries(Entries)
+      .Width        (Width),
+      .NumCtx       (NumCtx),
+      .Entries      (Entries),
+      .LateHitSelect(LateHitSelect)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -124,7 +126,10 @@ module sj_rec_wbuf_fv
   // Reachability
   always_comb begin
     if (rst_n) begin
-      read_hits_buffer : cover (rd_en && dut.read_hit && dut.entry_valid_q[0]);
+      read_hits_buffer : cover (rd_en && dut.entry_valid_q[0] && dut.entry_index_q[0] == rd_index);
+      read_meets_two_writes :
+      cover (rd_en && dut.entry_valid_q[0] && dut.entry_index_q[0] == rd_index && wr_fire &&
+             wr_index == rd_index);
       held_read_follows_write :
       cover (known_q && held_q && !rd_en && wr_fire && wr_index == held_index_q);
     end

@@ -7,18 +7,18 @@
 // compared with every buffered entry and with the write of its own cycle, and
 // the youngest match replaces the RAM word. We keep a held result as an
 // override beside the RAM output, which relies on the RAM wrapper holding its
-// read data while rd_en is low. FlatHitSelect is for a user whose rd_ctx
-// arrives late: the youngest match is then picked by a one-hot AND-OR and
-// the override data loads on every read.
+// read data while rd_en is low. With LateHitSelect, for a user whose rd_ctx
+// arrives late, only the compare result is registered with the read, and the
+// matching entry is picked from its new place in the buffer in the next cycle.
 module sj_rec_wbuf
   import sj_pkg::*;
 #(
-    parameter  int Width   = 128,
-    parameter  int NumCtx  = 64,
-    parameter  int Entries = 2,
-    parameter  bit FlatHitSelect = 1'b0,
-    localparam int IndexW  = (NumCtx > 1) ? $clog2(NumCtx) : 1,
-    localparam int EntryW  = (Entries > 1) ? $clog2(Entries) : 1
+    parameter  int Width         = 128,
+    parameter  int NumCtx        = 64,
+    parameter  int Entries       = 2,
+    parameter  bit LateHitSelect = 1'b0,
+    localparam int IndexW        = (NumCtx > 1) ? $clog2(NumCtx) : 1,
+    localparam int EntryW        = (Entries > 1) ? $clog2(Entries) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,11 +55,9 @@ module sj_rec_wbuf
   logic [IndexW-1:0] wr_index;
   logic [IndexW-1:0] rd_index;
 
-  logic read_hit;
-  logic [Width-1:0] read_hit_data;
-
   logic held_q;
   logic [IndexW-1:0] held_index_q;
+  logic held_wr_hit;
   logic override_q;
   logic [Width-1:0] override_data_q;
   logic [Width-1:0] ram_rd_data;
@@ -117,45 +115,26 @@ module sj_rec_wbuf
     end
   end
 
-  // Youngest match, the write of this cycle last
-  if (FlatHitSelect) begin : g_flat_hit
-    logic [Entries:0] match;
-    logic [Entries:0] pick;
-
-    always_comb begin
-      for (int i = 0; i < Entries; i++) begin
-        match[i] = entry_valid_q[i] && entry_index_q[i] == rd_index;
-      end
-      match[Entries] = wr_fire && wr_index == rd_index;
-
-      // Younger matches mask older ones
-      for (int i = 0; i <= Entries; i++) begin
-        pick[i] = match[i];
-        for (int j = i + 1; j <= Entries; j++) begin
-          if (match[j]) begin
-            pick[i] = 1'b0;
-          end
-        end
-      end
-
-      read_hit = |match;
-      read_hit_data = {Width{pick[Entries]}} & wr_data;
-      for (int i = 0; i < Entries; i++) begin
-        read_hit_data = read_hit_data | ({Width{pick[i]}} & entry_data_q[i]);
-      end
+  // Held read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      held_index_q <= '0;
+    end else if (rd_en) begin
+      held_q <= 1'b1;
+      held_index_q <= rd_index;
+    end else if (rd_consume) begin
+      held_q <= 1'b0;
     end
+  end
 
-    // The data loads on every read, also after a miss, where override_q is
-    // cleared and hides it. Its enable then does not wait for the compare.
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        override_data_q <= read_hit_data;
-      end else if (held_q && wr_fire && wr_index == held_index_q) begin
-        override_data_q <= wr_data;
-      end
-    end
+  assign held_wr_hit = held_q && wr_fire && wr_index == held_index_q;
 
-  end else begin : g_priority_hit
+  if (!LateHitSelect) begin : g_priority_hit
+    logic read_hit;
+    logic [Width-1:0] read_hit_data;
+
+    // Youngest match, the write of this cycle last
     always_comb begin
       read_hit = 1'b0;
       read_hit_data = entry_data_q[0];
@@ -171,41 +150,102 @@ module sj_rec_wbuf
       end
     end
 
+    // Override of the RAM word
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        override_q <= 1'b0;
+      end else if (rd_en) begin
+        override_q <= read_hit;
+      end else if (held_wr_hit) begin
+        override_q <= 1'b1;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (rd_en) begin
         if (read_hit) begin
           override_data_q <= read_hit_data;
         end
-      end else if (held_q && wr_fire && wr_index == held_index_q) begin
+      end else if (held_wr_hit) begin
         override_data_q <= wr_data;
       end
     end
 
-  end
+    assign rd_data = override_q ? override_data_q : ram_rd_data;
 
-  // Held read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= 1'b0;
-      held_index_q <= '0;
-      override_q <= 1'b0;
-    end else begin
-      if (rd_en) begin
-        held_q <= 1'b1;
-        held_index_q <= rd_index;
-        override_q <= read_hit;
-      end else begin
-        if (rd_consume) begin
-          held_q <= 1'b0;
+  end else begin : g_late_hit
+    logic [Entries:0] match;
+    logic [Entries:0] pick;
+    logic [Entries-1:0] slot_pick;
+    logic [Entries-1:0] slot_pick_q;
+    logic slot_hit_q;
+    logic [Width-1:0] slot_data;
+
+    // Youngest match, the write of this cycle last
+    always_comb begin
+      for (int i = 0; i < Entries; i++) begin
+        match[i] = entry_valid_q[i] && entry_index_q[i] == rd_index;
+      end
+      match[Entries] = wr_fire && wr_index == rd_index;
+
+      for (int i = 0; i <= Entries; i++) begin
+        pick[i] = match[i];
+        for (int j = i + 1; j <= Entries; j++) begin
+          if (match[j]) begin
+            pick[i] = 1'b0;
+          end
         end
-        if (held_q && wr_fire && wr_index == held_index_q) begin
+      end
+    end
+
+    // Entry 0 drains in the read cycle, so its word is taken into the
+    // override register on every read. Any other match is found one slot
+    // lower in the next cycle, and this cycle's write lands in push_slot.
+    always_comb begin
+      for (int i = 0; i < Entries; i++) begin
+        slot_pick[i] = (i + 1 < Entries && pick[i+1]) ||
+                       (pick[Entries] && push_slot == EntryW'(i));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_pick_q <= '0;
+        slot_hit_q  <= 1'b0;
+        override_q  <= 1'b0;
+      end else begin
+        slot_pick_q <= rd_en ? slot_pick : '0;
+        slot_hit_q  <= rd_en && |slot_pick;
+        if (rd_en) begin
+          override_q <= pick[0];
+        end else if (held_wr_hit || slot_hit_q) begin
           override_q <= 1'b1;
         end
       end
     end
-  end
 
-  assign rd_data = override_q ? override_data_q : ram_rd_data;
+    // Picked entry, one-hot
+    always_comb begin
+      slot_data = '0;
+      for (int i = 0; i < Entries; i++) begin
+        slot_data = slot_data | ({Width{slot_pick_q[i]}} & entry_data_q[i]);
+      end
+    end
+
+    // The picked entry moves on after this cycle, so it is copied into the
+    // override register unless a write to the held context replaces it.
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        override_data_q <= entry_data_q[0];
+      end else if (held_wr_hit) begin
+        override_data_q <= wr_data;
+      end else if (slot_hit_q) begin
+        override_data_q <= slot_data;
+      end
+    end
+
+    assign rd_data = slot_hit_q ? slot_data : override_q ? override_data_q : ram_rd_data;
+  end
 
   sj_ram_1r1w #(
       .Depth(NumCtx),

@@ -141,13 +141,14 @@ module sj_planner
   );
 
   // The read context comes from the header port through the skid bypass,
-  // late in the cycle after the input's hold buffers, so the buffer uses its
-  // flat hit select. The large layout missed setup on this path without it.
+  // behind the input's hold buffers, so the buffer registers its compare and
+  // picks the entry in the next cycle. The large layout missed setup from
+  // ing_ctx_hdr to the buffer's select with the select in the read cycle.
   sj_rec_wbuf #(
       .Width        (RecW),
       .NumCtx       (NumCtx),
       .Entries      (2),
-      .FlatHitSelect(1'b1)
+      .LateHitSelect(1'b1)
   ) u_plan_rec (
       .clk        (clk),
       .rst_n      (rst_n),

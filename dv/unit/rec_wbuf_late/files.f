@@ -1,0 +1,2 @@
+-f dv/unit/rec_wbuf/files.f
+-GLateHitSelect=1
