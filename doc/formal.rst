@@ -197,10 +197,11 @@ the tasks that are not default come from earlier runs.
      - pass, unbounded
      - under 1 s
    * - ``rec_wbuf``
-     - ``sj_rec_wbuf``, ``NumCtx`` 4, 4 bits wide, 2 and 3 entries
+     - ``sj_rec_wbuf``, ``NumCtx`` 4, 4 bits wide, 2 and 3 entries, each
+       with the priority and the late hit select
      - ``abc pdr``
      - pass, unbounded
-     - 1 s
+     - 4 s
    * - ``jump``
      - ``sj_tweak_jump``
      - ``abc pdr``

@@ -841,16 +841,26 @@ RTL with the settings above, with positive setup and hold at WC by the
 flow's own estimate. Neither was routed, because each route needs about
 10 GB and the two small routes above held the machine's memory.
 
-(h) The large context unit misses setup by 5.6 ps after global routing
+(h) The large context unit missed setup by 5.6 ps after global routing
 (TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
 the planner's record write buffer (``u_plan_rec``). The header's context
-reaches the buffer's index compare and its fanout-48 select in the cycle it
-arrives, through the header skid's bypass, and the chain of hold buffers the
-input needs at this unit's clock tree delay (about 310 ps) sits on the same
-path. The fix belongs in the RTL: register the chunk header ahead of the
-record read. It was not made, because it changes the planner's timing and
-needs the small and large context layouts and the top-level figures run
-again.
+reached the buffer's index compare and its fanout-48 select in the cycle it
+arrived, through the header skid's bypass, and the chain of hold buffers the
+input needs at this unit's clock tree delay (about 310 ps) sat on the same
+path. The figures in the table are from that RTL.
+
+The planner's buffer now takes the select out of the read cycle
+(``LateHitSelect`` of ``sj_rec_wbuf``, which no other user sets). In the
+read cycle we register only which buffer slot holds the youngest match, and
+copy entry 0 into the override register, because entry 0 drains to the RAM
+in that cycle. In the next cycle ``rd_data`` takes the matching entry from
+the slot it has moved to, and the entry is copied into the override register
+for the cycles after. So the header's context now ends in a few flops and the
+RAM address, and ``rd_data`` still comes one cycle after the read, which
+leaves the planner's cycle counts and the top-level latency and throughput
+figures as they were. The cost is one more select level between the buffer
+entries and the read stage, which has most of a cycle to spare. Neither
+context layout has been run on this RTL yet.
 
 The figures after global routing come from the flow's own estimate of the
 wires. A detailed route needed 5 to 14 GB (ingress 5.2 GB small

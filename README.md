@@ -127,7 +127,8 @@ a hang. What stands in the way:
   unit proofs has gaps (see the known issues).
 - `make pnr` has not passed for its default list. Two small and two large
   entries pass global routing but have no finished detailed route, and the
-  large `sj_ctx` misses setup (see the known issues).
+  large `sj_ctx` missed setup and has not been laid out again since its
+  fix (see the known issues).
 
 ## Known issues
 
@@ -151,12 +152,13 @@ a hang. What stands in the way:
   +13.0 ps (it was +127.9 ps before its margin) may not survive routing.
   The large `sj_egress` and `sj_regs` pass global routing on the present
   RTL (setup +197.1 and +192.2 ps) and were not routed either.
-- The large `sj_ctx` misses setup by 5.6 ps after global routing, on a path
+- The large `sj_ctx` missed setup by 5.6 ps after global routing, on a path
   from the chunk header input into the planner's record write buffer,
-  whose index compare and select see the header in the cycle it arrives,
-  behind a chain of hold buffers. Registering the header ahead of the
-  record read would fix it, and was not done (it changes the planner's
-  timing and needs both context layouts run again).
+  whose index compare and select saw the header in the cycle it arrived,
+  behind a chain of hold buffers. The planner's buffer now registers only
+  which entry matched and picks the entry in the next cycle, with the read
+  result in the same cycle as before, so the planner's cycle counts do not
+  change. Neither context layout has been run on this RTL yet.
 - The detailed routes need 5 to 14 GB each on a 23 GB machine and 1 to 2
   hours each on three cores, so at most two can run at once beside the
   other work.
@@ -244,7 +246,7 @@ from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
 its line), `formal` (every default task, which leaves out the top-level order tasks, see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 16 unit tests and the 93
+once, with line and user coverage, and runs the 17 unit tests and the 93
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test, when lines or branches of `rtl/` fall below 90%, or when
