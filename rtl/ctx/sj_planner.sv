@@ -140,10 +140,15 @@ module sj_planner
       .out_data (hdr_in)
   );
 
+  // The read context comes from the header port through the skid bypass,
+  // behind the input's hold buffers, so the buffer registers its compare and
+  // picks the entry in the next cycle. The large layout missed setup from
+  // ing_ctx_hdr to the buffer's select with the select in the read cycle.
   sj_rec_wbuf #(
-      .Width  (RecW),
-      .NumCtx (NumCtx),
-      .Entries(2)
+      .Width        (RecW),
+      .NumCtx       (NumCtx),
+      .Entries      (2),
+      .LateHitSelect(1'b1)
   ) u_plan_rec (
       .clk        (clk),
       .rst_n      (rst_n),
