@@ -129,7 +129,7 @@ PNR_UNITS ?= sj_ingress@small sj_egress@small sj_ctx@small sj_regs@small sj_scop
   sj_keymgr@small sj_aes_enc_round:1 sj_aes_enc_round:2 sj_aes_enc_round:14 sj_aes_dec_round:1 \
   sj_aes_dec_round:2 sj_aes_dec_round:14 sj_ingress@large sj_egress@large sj_ctx@large sj_regs@large
 PNR_CORES ?= 2
-.PHONY: synth pnr unit-paths round-equiv
+.PHONY: synth pnr unit-paths equiv
 synth:
 	@mkdir -p $(BUILD)/synth
 	iverilog -g2012 -o $(BUILD)/synth/ram.vvp -s sj_ram_asap7_tb syn/tb/sj_ram_asap7_tb.sv \
@@ -148,8 +148,8 @@ pnr:
 
 # Equivalence of the AES round modules with an earlier revision (ROUND_BASE), by default
 # the RTL that their layouts ran on
-round-equiv:
-	@BUILD=$(BUILD) bash syn/round_equiv.sh $(ROUND_BASE)
+equiv:
+	@BUILD=$(BUILD) bash syn/equiv.sh
 
 # Only the check of pnr that no input port reaches an output port through logic alone
 unit-paths:

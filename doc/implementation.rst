@@ -549,12 +549,19 @@ parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
 
 The AES round entries were run before the key schedule of a round moved
-into ``sj_aes_key_step``, which both lanes now share. ``make round-equiv``
-(``syn/round_equiv.sh``) proves the present ``sj_aes_enc_round`` and
+into ``sj_aes_key_step``, which both lanes now share. ``make equiv``
+(``syn/equiv.sh``) proves the present ``sj_aes_enc_round`` and
 ``sj_aes_dec_round`` equivalent in Yosys to the RTL that was laid out, for
 rounds 1, 2, 10, 11 and 14. It pairs the flops of the two versions, so
 every output and every flop input is proved equal from any common state.
-The round layouts stand on this proof and were not run again.
+The round layouts stand on this proof and were not run again. In the same
+way it proves that the record buffer ``sj_rec_wbuf`` with its default
+select, as the sequencer, the stealing unit and the repacker use it, is
+equivalent to the version these units were laid out with, at five sets of
+width, context count and depth (widths 4 to 128, 4 to 256 contexts, 2 and 3
+entries). Only the planner selects the late hit of note (h). The check
+takes about 2 minutes, and a copy with one flop input changed in the
+default select fails it at every size.
 
 .. list-table::
    :header-rows: 1
