@@ -139,7 +139,7 @@ SJ_SETUP_MARGIN_sj_keymgr_small = 50
 SJ_SETUP_MARGIN_sj_tweak_gen_small = 30
 
 # The large context unit's clock tree step placed a leaf buffer of its record
-# RAMs' clock pins between macros, 50 um from the nearest free site
+# RAMs' clock pins between macros, beyond the default reach of a free site
 SJ_PRE_CTS_TCL_sj_ctx_large = $(SJ_ROOT)/syn/cts_place.tcl
 ifneq ($(SJ_PRE_CTS_TCL_$(SJ_UNIT)_$(SJ_BUILD)),)
 export PRE_CTS_TCL = $(SJ_PRE_CTS_TCL_$(SJ_UNIT)_$(SJ_BUILD))
