@@ -102,6 +102,13 @@ the context's stream of each piece) for a harness to use. The
      - ``sj_hdr_contract``
      - ``ingress``, unbounded
      - ``planner``
+   * - plan records ``intake_plan_wr_*`` and context bits
+       ``intake_plan_busy``, ``intake_plan_dir``, ``intake_plan_pending``,
+       intake to both planners
+     - ``sj_plan_contract``
+     - ``intake``, unbounded
+     - none. The ``planner`` and ``repack`` harnesses write the records by
+       rules of their own.
    * - chunk buffer window ``cbuf_rpk_*``, inside ``sj_ingress``
      - ``sj_window_contract``
      - ``ingress``, unbounded
@@ -226,6 +233,14 @@ the tasks that are not default come from earlier runs.
      - k-induction, depth 3
      - pass, unbounded, with the header and window contracts asserted
      - 46 s
+   * - ``intake``
+     - ``sj_ctx_intake``, ``NumCtx`` 4, ``NumNs`` 2, byte counts narrowed
+       (``IoBytesW`` 12, ``UnitBytesW`` 12, ``BlockIdxW`` 7)
+     - k-induction, depth 3
+     - pass, unbounded, with the plan record contract asserted. The cover
+       reaches a second context's record while the first context's stealing
+       I/O is open at step 25, and the control copy fails at step 21.
+     - 2 min 20 s (one task at a time, shared machine, not a CI run)
    * - ``planner``
      - ``sj_planner`` of the write direction, ``NumCtx`` 4, short package,
        chunk headers under ``sj_hdr_contract``, plan records written by the
@@ -311,6 +326,11 @@ it has fixed.
    * - Link
      - Job
      - What it hands on
+   * - descriptor intake
+     - ``intake``
+     - one plan record per accepted descriptor, on its direction's port,
+       with the layout the checks allow unless the record has failed, and
+       the busy, direction and setup-pending bits of every context
    * - port and chunk buffer
      - ``ingress``
      - every accepted beat, and every zero fill beat after an early
@@ -376,8 +396,9 @@ that no proof discharges or a link that is proved only for a bounded time:
   lacks a carry record per segment in flight (the harness keeps only the
   newest carry of each context), then ties of the group contract's
   held-block flag and of the tracked byte in the window and carry record.
-- The ``planner`` and ``repack`` harnesses write plan records the way
-  intake does, and only for a context whose I/O has ended. The repack
+- The ``planner`` and ``repack`` harnesses write plan records by rules of
+  their own instead of assuming ``sj_plan_contract``, and only for a
+  context whose I/O has ended. The repack
   harness also keeps its own rules for the chunk headers it does not
   receive (a context below ``NumCtx``, at most 64 bytes, at most two chunks
   outstanding), for the window addressing (every chunk starts on a beat of
@@ -398,7 +419,10 @@ that no proof discharges or a link that is proved only for a bounded time:
 - The ``cts`` job assumes ``tail_after_hold`` of the piece contract, so it no
   longer reaches a tail that finds nothing parked, which only a reset leaves
   behind.
-- Descriptor intake is in no job.
+- Descriptor intake is proved against ``sj_plan_contract`` without a
+  bound, but at narrowed byte counts, and no job assumes that contract yet.
+  The contract leaves out intake's first-tweak request and its refusal and
+  error reports.
 - Every tweak is zero in the sequencer and top-level jobs. The ``tweak``
   job proves the generator's side (every unit tweak is the lane result for
   its own context and unit, in the planner's request order, and every first
@@ -752,6 +776,206 @@ The group contract does not promise that no idle group of a context comes
 between its held block and the tail, because a bad chunk of that context can
 arrive there.
 
+Descriptor intake
+-----------------
+
+Intake (``sj_ctx_intake``) takes one descriptor at a time. It copies the
+descriptor off the port, asks the scope resolver for the namespace entry,
+and checks the descriptor against that entry over three cycles. For a unit
+size that is not a multiple of 16 it then reduces the I/O end modulo the
+unit size, one bit a cycle over ``IoBytesW + 1`` bits. ``desc_ready`` comes
+from a flop and rises only once the checks are done and the record and
+first-tweak registers are free. An accepted descriptor sets its context's
+busy, direction and setup-pending bits, and its plan record waits in one
+register until the planner of its direction takes it.
+
+Contract
+~~~~~~~~
+
+``sj_plan_contract`` covers what intake hands the two planners: the record
+port ``intake_plan_wr_*`` and the bits ``intake_plan_busy``,
+``intake_plan_dir`` and ``intake_plan_pending``. It also watches the
+descriptor port, the namespace lookup, setup done and the two frees from
+egress, because the records and bits are stated in terms of them. A
+descriptor is accepted at its handshake unless its context is at or above
+``NumCtx``, its byte count is 0, or its context is busy and not freed in
+that same cycle. Intake shows the descriptor's namespace on the lookup port
+from the descriptor's second cycle, and the resolver answers a cycle later,
+so the contract takes the entry on the port in the descriptor's third cycle
+as the one the checks use. From the descriptor and that entry it works out
+the whole record, including the failed bit, with the checks of
+"Descriptors" in the interface description. The end ``e`` of the I/O in its
+last unit is ``1 + (16 j + bytes - 1) mod u``.
+
+For example, take a namespace of 40-byte units (two full blocks and an
+8-byte tail) and a descriptor that starts at block 1. With 64 bytes the I/O
+ends 80 bytes after the start of its first unit, so ``e`` is 40, the end of
+the second unit, and the record has ``steal`` set and is not failed. With 56 bytes ``e`` is 32. The
+I/O would end right after the held block of its last unit, so the record is
+failed (a split stealing pair, code 3) and ``steal`` is clear.
+
+.. list-table:: Plan record contract (``sj_plan_contract``)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``plan_lookup_ns``
+     - from the descriptor's second cycle on the port, the lookup names its
+       namespace
+   * - ``plan_checks_before_handshake``
+     - the handshake comes no earlier than the descriptor's fourth cycle,
+       after the entry has been read
+   * - ``plan_busy_bits``, ``plan_dir_bits``, ``plan_pending_bits``
+     - the bits are 0 after reset. An accept sets its context busy,
+       setup-pending and in the descriptor's direction. A free clears busy
+       and setup done clears pending, and an accept in the same cycle wins.
+       Nothing else changes them.
+   * - ``plan_write_owed``
+     - a record is shown on the port of the descriptor's direction, and on
+       no other, from the cycle after each accept until the planner takes
+       it, and at no other time
+   * - ``plan_write_one_at_a_time``
+     - an accept comes only while no record waits or the waiting one is
+       taken in that cycle, so every accepted descriptor gets exactly one
+       write
+   * - ``plan_write_ctx``, ``plan_rec_of_desc``
+     - context, namespace, unit, block and byte count are the descriptor's
+   * - ``plan_rec_of_entry``
+     - unit size and epoch are those of the entry the checks used
+   * - ``plan_rec_start``
+     - ``unit_left`` is the unit size less ``16 j``, with no open bytes, the
+       unit not begun and ``io_first`` set
+   * - ``plan_rec_failed``
+     - ``failed`` is set exactly when one of the checks fails
+   * - ``plan_rec_steal``
+     - ``steal`` is set exactly when the unit size is not a multiple of 16
+       and the record has not failed
+
+Every field is compared with the value worked out at the accept, so a
+record that waits for its planner holds. A refused descriptor changes no
+bit and writes no record. A planner that assumes the contract gets one
+record per accepted descriptor, and one whose layout intake accepts unless
+it has failed. Note that a failed record can carry any unit size, 0
+included, when the namespace was never committed.
+
+The contract is bound with ``Assume`` 0 into ``sj_top`` by
+``rtl/chk/sj_plan_contract_bind.sv``. One instance covers both directions,
+since intake has both record ports.
+
+Harness
+~~~~~~~
+
+The harness ``formal/intake/sj_intake_fv.sv`` runs intake at ``NumCtx`` 4
+and ``NumNs`` 2 and asserts the contract. Reset is asserted in the first
+cycle only. The host holds each descriptor on the port, unchanged, until its
+handshake, as the interface description requires. Every other input is free
+in every cycle: the descriptor fields, the namespace entry, setup done, the
+two frees and the ready of the two record ports and of the first-tweak
+port. A free entry in every cycle includes any commit or disable that meets
+a descriptor. The contract states the checks for any entry, so the harness
+needs no rule of the register side, not even the commit check that keeps a
+unit size between 16 and 2^24 bytes.
+
+The job runs on a copy of the package with narrower byte counts
+(``IoBytesW`` 12, ``UnitBytesW`` 12, ``BlockIdxW`` 7), made with
+``formal/intake/sj_pkg_narrow.sed`` and checked with ``grep -c``. The copy
+keeps the package's ratios. ``16 j`` fills the unit size field but for its
+top bit, and the end sum ``16 j + bytes - 1`` fits ``IoBytesW + 1`` bits,
+so the remainder divides 13 bits by 12 instead of 33 by 25. With the
+package widths, ``smtbmc bitwuzla`` had not finished the induction step
+after nearly 4 minutes, when we stopped it. The short package of the data path
+jobs does not suit intake. Its 14-bit byte count beside the 20-bit block
+index lets ``16 j + bytes - 1`` overflow the 15-bit end sum for ``j``
+above 1024, and intake then checks the wrong end. With the package
+constants the sum cannot overflow, because ``16 j`` is below 2^24 and the
+byte count below 2^32.
+
+For the k-induction the harness ties intake's flops to the contract's state
+with helper assertions, proved with the rest:
+
+* the sequence state against the contract's count of the descriptor's
+  cycles, the copied descriptor against the port, and ``desc_ready`` only
+  in the offer state with the record and first-tweak registers empty
+* every flop of the compare stage against the descriptor and the entry the
+  contract took
+* in the divide state, the step below ``IoBytesW + 1``, the remainder equal
+  to the bits of ``16 j + bytes - 1`` shifted out so far modulo the unit
+  size, and the shift register equal to the bits still to come. After the
+  divide the remainder is that of the whole sum, and the two end flags
+  follow from it.
+* the record of the decision stage equal to the contract's expected record,
+  and the record register equal to the write the contract owes
+
+Results
+~~~~~~~
+
+The three default tasks ran one at a time on the shared machine while two
+layout runs were under way, and the whole job took 2 min 20 s. A task's time
+is that of its engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``prove``
+     - ``smtbmc bitwuzla``, k-induction depth 3
+     - pass, unbounded
+     - 1 min 58 s
+   * - ``cover``
+     - ``smtbmc yices``, depth 30
+     - every cover reached, the hard case at step 25
+     - 3 s
+   * - ``control``
+     - ``abc bmc3``, BMC depth 24
+     - the expected failure of ``plan_rec_failed`` and ``plan_rec_steal``
+       at step 21
+     - 18 s
+
+A failed record and a record on the read port are written at step 6, a
+descriptor is accepted in the cycle its context is freed at step 10, a busy
+context is refused at step 11, and a stealing record is written at step 20.
+The hard case (``interleaved_steal``) is the record of a second context,
+written at step 25 while the first context, whose record was a stealing
+one, is still busy. The control task runs without helpers on a copy of
+intake whose end check reads ``rem_end > held_last_q`` instead of ``>=``, a
+``sed`` edit checked with ``grep -c``. That copy accepts an I/O that ends
+right after its last unit's held block, like the 56-byte descriptor of the
+example above.
+
+With the contract bound, these top-level tests pass in the small build:
+``roundtrip``, ``cts_roundtrip``, ``scopes``, ``random_start``,
+``short_units``, ``errors``, ``recommit_in_flight``, ``interleave``,
+``cts_errors``, ``first_beat_after_desc``, ``reset_mid_traffic``,
+``cts_interleave``, ``new_io_after_carry`` and ``cts_tails``. The large
+build passes ``roundtrip``. To see that the bound instance checks, we built
+the small build once with a copy of intake that writes every record with
+``io_first`` clear, and ``roundtrip`` then stopped on ``plan_rec_start``.
+
+Not covered
+~~~~~~~~~~~
+
+The proof runs at ``NumCtx`` 4, ``NumNs`` 2 and the narrowed byte counts
+above, with reset in the first cycle only. The first-tweak request and the
+refusal and error reports are not part of the contract. ``sj_ctx_chk``
+checks some of them in simulation, and the ``tweak`` job takes the
+first-tweak requests by rules of its own. The contract pins the cycle in
+which the checks read the namespace entry, so a change of intake's timing
+must change the contract too.
+
+No job assumes the contract yet. The ``planner`` and ``repack`` harnesses
+could instantiate it with ``Assume`` 1 in place of their own record rules,
+with the descriptor port, the lookup, setup done and the frees as free
+inputs and the context bits and record port driven by free values that the
+contract then fixes. They would keep two rules of their own, since the
+contract does not give them: a context of the harness's direction is freed
+only once its I/O has ended, which is egress's side, and the I/O and unit
+sizes are kept small. A planner proof would also meet failed records with
+any unit size, and the remainder of the contract, which is why the same
+narrowed package would help there.
+
 Planner
 -------
 
@@ -891,10 +1115,10 @@ descriptor, is setup-pending for a free time, and is freed once its I/O has
 ended (at any time for the other direction). The ready inputs are free.
 
 The plan record contract of intake (``sj_plan_contract``) was not assumed
-here. It allows unit sizes up to 2^24 bytes, any unit number and any I/O
-length, and it states the end of the I/O through a shift-subtract remainder
-over the whole byte span, all of which would make every step of the planner
-proof much harder. Nor does it say that this direction frees a context only
+here. It allows any unit size the namespace entry holds, any unit number and
+any I/O length, and it states the end of the I/O as a remainder modulo the
+unit size over the whole byte span, all of which would make every step of
+the planner proof much harder. Nor does it say that this direction frees a context only
 after its I/O has ended, which the harness needs and which comes from
 egress, not from intake.
 

@@ -245,10 +245,14 @@ module sj_intake_fv
   logic [CtxW-1:0] last_ctx_q;
   logic last_steal_q;
   logic last_idx_busy;
+  logic freed_on_handshake;
 
   assign write_taken = intake_plan_wr_valid & plan_intake_wr_ready;
   assign taken_any = write_taken != '0;
   assign last_idx_busy = intake_plan_busy[last_ctx_q[1:0]];
+  assign freed_on_handshake = desc_valid && desc_ready && 32'(desc.ctx) < NumCtx &&
+                              desc.bytes != '0 && intake_plan_busy[desc.ctx[1:0]] &&
+                              eg_ctx_free_valid[0] && eg_ctx_free_ctx[0] == desc.ctx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -266,6 +270,7 @@ module sj_intake_fv
       failed_written : cover (taken_any && intake_plan_wr_rec.failed);
       read_written : cover (write_taken[DirDec] && !intake_plan_wr_rec.failed);
       busy_refused : cover (refuse_valid && refuse_cause == RefuseBusy);
+      accepted_on_free : cover (freed_on_handshake);
       interleaved_steal :
       cover (taken_any && last_valid_q && last_steal_q && last_idx_busy &&
              intake_plan_wr_ctx != last_ctx_q && !intake_plan_wr_rec.failed);
