@@ -881,9 +881,8 @@ The job runs on a copy of the package with narrower byte counts
 ``formal/intake/sj_pkg_narrow.sed`` and checked with ``grep -c``. The copy
 keeps the package's ratios. ``16 j`` fills the unit size field but for its
 top bit, and the end sum ``16 j + bytes - 1`` fits ``IoBytesW + 1`` bits,
-so the remainder divides 13 bits by 12 instead of 33 by 25. With the
-package widths, ``smtbmc bitwuzla`` had not finished the induction step
-after nearly 4 minutes, when we stopped it. The short package of the data path
+so the remainder divides 13 bits by 12 instead of 33 by 25. At the
+package widths the proof does not finish (see Results). The short package of the data path
 jobs does not suit intake. Its 14-bit byte count beside the 20-bit block
 index lets ``16 j + bytes - 1`` overflow the 15-bit end sum for ``j``
 above 1024, and intake then checks the wrong end. With the package
@@ -933,6 +932,11 @@ is that of its engine.
      - the expected failure of ``plan_rec_failed`` and ``plan_rec_steal``
        at step 21
      - 18 s
+   * - ``prove_package`` (not a default task)
+     - as ``prove``, on the package itself
+     - did not finish. The base case passed, and the solver ran out of
+       memory in the induction step under a 3 GB limit.
+     - stopped after 8 min
 
 A failed record and a record on the read port are written at step 6, a
 descriptor is accepted in the cycle its context is freed at step 10, a busy
@@ -944,6 +948,12 @@ intake whose end check reads ``rem_end > held_last_q`` instead of ``>=``, a
 ``sed`` edit checked with ``grep -c``. That copy accepts an I/O that ends
 right after its last unit's held block, like the 56-byte descriptor of the
 example above.
+
+The hard part at the package widths is the remainder. A separate check
+that a shift-subtract over 33 bits gives the remainder modulo a 25-bit unit
+size, with nothing else in the model, did not finish in 5 minutes with
+``smtbmc bitwuzla`` either. At 13 and 12 bits the whole induction takes two
+minutes.
 
 With the contract bound, these top-level tests pass in the small build:
 ``roundtrip``, ``cts_roundtrip``, ``scopes``, ``random_start``,
@@ -958,7 +968,9 @@ Not covered
 ~~~~~~~~~~~
 
 The proof runs at ``NumCtx`` 4, ``NumNs`` 2 and the narrowed byte counts
-above, with reset in the first cycle only. The first-tweak request and the
+above, with reset in the first cycle only. Intake sizes every field and the
+number of divide steps from the package, so the package widths run the same
+logic on wider values, but that proof does not finish. The first-tweak request and the
 refusal and error reports are not part of the contract. ``sj_ctx_chk``
 checks some of them in simulation, and the ``tweak`` job takes the
 first-tweak requests by rules of its own. The contract pins the cycle in

@@ -2,6 +2,7 @@
 prove proofs default
 cover covers default
 control controls default
+prove_package proofs
 
 [options]
 proofs: mode prove
@@ -12,6 +13,7 @@ controls: mode bmc
 controls: depth 24
 controls: expect fail
 timeout 600
+prove_package: timeout 1800
 
 [engines]
 proofs: smtbmc bitwuzla
@@ -26,7 +28,8 @@ controls: abc bmc3
 # bug must show in the contract.
 controls: !sed -e 's/rem_end >= held_last_q;/rem_end > held_last_q;/' sj_ctx_intake.sv > sj_ctx_intake_bug.sv
 controls: !test "$(grep -c 'rem_end > held_last_q;' sj_ctx_intake_bug.sv)" = 1
-proofs: read_slang -I . --top sj_intake_fv sj_pkg_fv.sv sj_ctx_intake.sv sj_plan_contract.sv sj_intake_fv.sv
+prove: read_slang -I . --top sj_intake_fv sj_pkg_fv.sv sj_ctx_intake.sv sj_plan_contract.sv sj_intake_fv.sv
+prove_package: read_slang -I . --top sj_intake_fv sj_pkg.sv sj_ctx_intake.sv sj_plan_contract.sv sj_intake_fv.sv
 covers: read_slang -G Helpers=0 -I . --top sj_intake_fv sj_pkg_fv.sv sj_ctx_intake.sv sj_plan_contract.sv sj_intake_fv.sv
 controls: read_slang -G Helpers=0 -I . --top sj_intake_fv sj_pkg_fv.sv sj_ctx_intake_bug.sv sj_plan_contract.sv sj_intake_fv.sv
 prep -top sj_intake_fv
