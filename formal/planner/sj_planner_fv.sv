@@ -274,8 +274,11 @@ module sj_planner_fv
   logic seg_fire;
   logic [1:0] stage_q;
   logic [CtxW-1:0] held_ctx_q;
+  logic tail_alone;
 
   assign seg_fire = seg_valid && seg_ready;
+  assign tail_alone = seg.ctx == held_ctx_q && seg.chunk_first && seg.chunk_last && seg.tail &&
+                      !seg.hold && !seg.fail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,8 +296,7 @@ module sj_planner_fv
           end
         end
         2'd2: begin
-          if (seg.ctx == held_ctx_q && seg.chunk_first && seg.chunk_last && seg.tail &&
-              !seg.hold && !seg.fail) begin
+          if (tail_alone) begin
             stage_q <= 2'd3;
           end
         end
@@ -313,6 +315,7 @@ module sj_planner_fv
   always_ff @(posedge clk) begin
     if (rst_n) begin
       tail_after_other : cover (stage_q == 2'd3);
+      tail_leaves : cover (seg_fire && stage_q == 2'd2 && tail_alone);
       held_block : cover (stage_q == 2'd1);
       two_units : cover (seg_fire && !seg.chunk_last && !seg.tail && !seg.idle);
       overrun_split : cover (seg_fire && seg.tail && seg.fail && !seg.chunk_last);
