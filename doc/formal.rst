@@ -231,10 +231,11 @@ the tasks that are not default come from earlier runs.
        chunk headers under ``sj_hdr_contract``, plan records written by the
        harness
      - ``abc bmc3``, and ``smtbmc yices`` for the cover and control
-     - pass, bounded at 9 cycles from reset. The cover reaches a tail in a
-       chunk of its own after another context's chunk at step 13, and the
-       control copy fails at step 9.
-     - 1 min 48 s
+     - pass, bounded at 9 cycles from reset. The cover takes the tail of a
+       stealing I/O, in a chunk of its own after another I/O's chunk, at
+       step 12, and the control copy fails at step 9.
+     - 1 min 33 s, the three tasks run alone one after another (not a CI
+       run)
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
        window contracts assumed
@@ -370,9 +371,13 @@ that no proof discharges or a link that is proved only for a bounded time:
   segment, egress header and group contracts are therefore proved only for
   those first cycles, and beyond them they are checked as assertions in the
   top-level tests alone. No solver finished the next step in 5 to 14
-  minutes. The planner's induction lacks an invariant that ties every queued
-  segment to the place the segment contract expects for it, and the
-  egress header count of a chunk cut in part. The repacker's induction
+  minutes. At the planner two interleaved I/Os with a stealing tail need 13
+  cycles, since the cover takes that tail's segment at step 12. Each further
+  frame costs about ten times the one before, also with two contexts,
+  narrowed values and ready inputs held high, so narrowing the harness does
+  not close that gap. The planner's induction lacks an invariant that ties
+  every queued segment to the place the segment contract expects for it,
+  and the egress header count of a chunk cut in part. The repacker's induction
   lacks a carry record per segment in flight (the harness keeps only the
   newest carry of each context), then ties of the group contract's
   held-block flag and of the tracked byte in the window and carry record.
@@ -902,27 +907,91 @@ Results
 ~~~~~~~
 
 The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
-from reset (steps 0 to 8) with ``abc bmc3`` in 1 min 48 s. Frame 8 alone
-takes 90 to 360 seconds depending on the load of the machine, and frame 9
-did not finish in 14 minutes, so a deeper bound does not fit the budget.
-Step 8 is the first step in which a ``tq_pop`` segment can leave, so the
-bound includes the second unit of an I/O, but no held block and no tail.
-``cover`` reaches, within 14 steps, a chunk with two units (step 6), a header
-with ``io_end`` (step 6), a ``tq_pop`` segment (step 8), a held block (step
-9), an overrun cut after a held block (step 10) and the hard
-case, a chunk whose segment holds a block, then another context's chunk, then
-the first context's chunk with nothing but the tail (step 13). ``control``
-runs on a copy of ``sj_planner_seg`` whose segments never carry ``hold``,
-checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as expected.
-With two tasks at a time the whole job took 1 min 48 s on a loaded machine.
+from reset (steps 0 to 8) with ``abc bmc3``. Run alone it took 1 min 18 s,
+66 s of them in frame 8. Step 8 is the first step in which a ``tq_pop``
+segment can leave, so the bound includes the second unit of an I/O, but no
+held block and no tail. ``cover`` reaches, within 14 steps, a chunk with two
+units (step 6), a header with ``io_end`` (step 6), a ``tq_pop`` segment (step
+8), a held block (step 9), an overrun cut after a held block (step 10) and
+the hard case. There a chunk's segment holds a block, then a chunk of
+another context's I/O passes, and then the first context's next chunk
+brings nothing but the tail. The tail's segment is taken at step 12
+(``tail_leaves``), and ``tail_after_other`` sees it a step later.
+``control`` runs on a copy of ``sj_planner_seg`` whose segments never carry
+``hold``, checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as
+expected. The cover took 10 s and the control 5 s, each run alone.
 
-Step 8 is where the SMT solvers stall. ``smtbmc yices`` checks steps 0 to 7
-in a few seconds. In step 8 ``smtbmc boolector`` sat for 5 minutes and
-``smtbmc --syn yices`` for 11 minutes before we stopped them, and neither
-the segment properties alone nor the egress header properties alone got
-through it in a minute. With the harness's earlier header rules ``smtbmc
-yices`` did not finish step 8 in 34 minutes and ``smtbmc bitwuzla`` sat in it
-for 4 minutes.
+Two interleaved I/Os with a stealing tail therefore reach the segment port
+at step 12 at the earliest, and a bounded proof that includes them needs 13
+cycles from reset. The proof has 9, so it does not meet the release target
+in its bounded form.
+
+Deeper BMC
+~~~~~~~~~~
+
+From frame 8 on every frame costs roughly ten times the one before, and
+narrowing the harness does not change that. We ran the set-ups below from
+copies of the job outside the repository, with ``abc bmc3`` unless the table
+names another engine, and stopped each run in its last frame. The narrowed
+widths are package edits on top of the short package: unit numbers of 10
+bits and unit sizes of 14 bits. The smallest set-up also has unit sizes of 9
+bits, chunk sizes of 7 bits (at most 64 bytes) and I/O byte counts of 8
+bits. None of these drops a value the harness can produce, apart from chunks
+above 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set-up
+     - Frame 8
+     - Frame 9
+   * - the job as it stands
+     - 66 s
+     - not done after 14 min (an earlier run)
+   * - narrowed widths
+     - 54 s
+     - not done after 2 min 20 s
+   * - narrowed widths, ``smtbmc bitwuzla``
+     - 38 s
+     - not done after 3 min
+   * - narrowed widths, ``NumCtx`` 2
+     - 21 s
+     - not done after 2 min
+   * - narrowed widths, ``NumCtx`` 2, every ready input held high
+     - 13 s
+     - not done after 1 min 50 s
+   * - smallest widths, ``NumCtx`` 2, headers of contexts 0 and 1 only and
+       never ``bad``, one unit size (24 bytes), every ready input held high
+     - 3 s
+     - 21 s
+   * - as the last, with only the framing properties (``seg_has_chunk``,
+       ``chunks_bounded``, ``seg_own_ctx``, ``seg_chunk_first``,
+       ``seg_chunk_last``, ``seg_idle``, ``seg_held``)
+     - 2 s
+     - 10 s, and frame 10 in 116 s
+
+With the narrowed widths at four contexts, these changes made no real
+difference to frame 8: chunks of at most 64 bytes (54 s), plan records whose
+byte count is computed from the units instead of constrained (76 s), one
+unit size alone (30 s), and the smallest widths (36 s). In the set-up with
+the framing properties only, zero start values for every flop without a
+reset left frame 9 at 11 s, and plain header port rules in place of
+``sj_hdr_contract`` made it slower (25 s). ``abc pdr`` on the narrowed widths
+had given up on 19 properties in frame 7 when we stopped it after 2
+minutes. Even the narrowest set-up, which no longer checks
+backpressure, bad chunks or more than one unit size, would need hours for
+step 12 at this rate, so the 4 missing steps are out of reach for BMC.
+
+The SMT solvers stall at the same step. In earlier runs of the job
+``smtbmc yices`` checked steps 0 to 7 in a few seconds, while in step 8
+``smtbmc boolector`` sat for 5 minutes and ``smtbmc --syn yices`` for 11
+minutes before we stopped them. Neither the segment properties alone nor
+the egress header properties alone got through step 8 in a minute. With the
+harness's earlier header rules ``smtbmc yices`` did not finish step 8 in 34
+minutes and ``smtbmc bitwuzla`` sat in it for 4 minutes.
+
+Induction
+~~~~~~~~~
 
 The proof is not unbounded. Two attempts at k-induction (``smtbmc yices``,
 depth 2) were made with helper assertions, and neither closed. The first
@@ -939,7 +1008,10 @@ context's place when no segment of the context is between the cut stage and
 the port. It failed on ``seg_chunk_last`` and ``seg_bytes_in_place`` for a
 segment that came out of the queue, and several of the structural helpers
 were not inductive either. The helpers were checked from reset for two steps
-only, and neither set is in the job.
+only, and neither set is in the job. Helpers of the first kind (every chunk
+tied to its stage), used as lemmas for ``smtbmc yices`` in the narrowest
+set-up above, held through step 9 but did not speed it up (step 9 in 38 s,
+step 10 not done after 2 minutes).
 
 The invariant these attempts lack is that every segment in the segment queue,
 and the next segment of the cut stage, is the one the segment contract
@@ -952,6 +1024,16 @@ that is cut in part: its count must equal the bytes already counted plus
 what the rest of the chunk will bring, which for a chunk of a stealing I/O
 is the result of ``sj_planner_count``. With these the per-context records
 can then be tied to the places as in the second attempt.
+
+A way around the function that we have not tried is a second copy of both
+contracts on the inputs of the segment and egress header queues, asserted
+there, with the place of each queued segment's context stored beside the
+queue entry. The cut stage's record is then tied to the second copy's place
+without any segments in between, and the port contract's place to the copy
+stored with the queue's head. The stored places must follow a plan record
+written while a context's last segments still wait in the queue. The second
+copy alone holds for 8 cycles from reset (steps 0 to 7) in a copy of the
+harness, and its frame 8 did not finish in 7 minutes.
 
 In the top-level builds both contracts are asserted in both directions. All
 46 tests of the small build in the test list pass with them (seed 1), and so
@@ -970,7 +1052,8 @@ Not covered
 - a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
   only the top-level ``scopes`` test reaches
 - anything past 9 cycles from reset in the proof, which includes every held
-  block and tail
+  block and tail, and so two interleaved I/Os with a stealing tail (13
+  cycles)
 
 Sequencer
 ---------
