@@ -964,18 +964,16 @@ above 64 bytes.
        never ``bad``, one unit size (24 bytes), every ready input held high
      - 3 s
      - 21 s
-   * - as the last, with only the framing properties (``seg_has_chunk``,
-       ``chunks_bounded``, ``seg_own_ctx``, ``seg_chunk_first``,
-       ``seg_chunk_last``, ``seg_idle``, ``seg_held``)
+   * - as the last, without the egress header properties
      - 2 s
      - 10 s, and frame 10 in 116 s
 
 With the narrowed widths at four contexts, these changes made no real
 difference to frame 8: chunks of at most 64 bytes (54 s), plan records whose
 byte count is computed from the units instead of constrained (76 s), one
-unit size alone (30 s), and the smallest widths (36 s). In the set-up with
-the framing properties only, zero start values for every flop without a
-reset left frame 9 at 11 s, and plain header port rules in place of
+unit size alone (30 s), and the smallest widths (36 s). In the last set-up
+of the table, zero start values for every flop without a reset left frame 9
+at 11 s, and plain header port rules in place of
 ``sj_hdr_contract`` made it slower (25 s). ``abc pdr`` on the narrowed widths
 had given up on 19 properties in frame 7 when we stopped it after 2
 minutes. Even the narrowest set-up, which no longer checks
@@ -1009,9 +1007,13 @@ the port. It failed on ``seg_chunk_last`` and ``seg_bytes_in_place`` for a
 segment that came out of the queue, and several of the structural helpers
 were not inductive either. The helpers were checked from reset for two steps
 only, and neither set is in the job. Helpers of the first kind (every chunk
-tied to its stage), used as lemmas for ``smtbmc yices`` in the narrowest
-set-up above, held through step 9 but did not speed it up (step 9 in 38 s,
-step 10 not done after 2 minutes).
+tied to its stage), used as lemmas for ``smtbmc yices`` in the last set-up
+of that table, held through step 9 but did not speed it up (step 9 in 38 s,
+step 10 not done after 2 minutes). K-induction at depth 3 of the framing
+properties alone (``seg_has_chunk``, ``chunks_bounded``, ``seg_own_ctx``,
+``seg_chunk_first``, ``seg_held``) with these helpers did not close either.
+Its last counterexample put the cut stage and the header in the read stage
+out of step with the contract's chunk queue, and we stopped there.
 
 The invariant these attempts lack is that every segment in the segment queue,
 and the next segment of the cut stage, is the one the segment contract
