@@ -1012,8 +1012,11 @@ of that table, held through step 9 but did not speed it up (step 9 in 38 s,
 step 10 not done after 2 minutes). K-induction at depth 3 of the framing
 properties alone (``seg_has_chunk``, ``chunks_bounded``, ``seg_own_ctx``,
 ``seg_chunk_first``, ``seg_held``) with these helpers did not close either.
-Its last counterexample put the cut stage and the header in the read stage
-out of step with the contract's chunk queue, and we stopped there.
+The contract ends a chunk where its own place says the chunk ends, not on
+the segment's ``chunk_last``, so without the place invariant the induction
+finds a ``chunk_last`` segment that the contract does not take as the last
+one, and its chunk queue falls out of step with the planner's stages. The
+framing properties therefore cannot be proved apart from the places.
 
 The invariant these attempts lack is that every segment in the segment queue,
 and the next segment of the cut stage, is the one the segment contract
