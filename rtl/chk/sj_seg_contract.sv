@@ -163,11 +163,12 @@ module sj_seg_contract
   logic egress_pieces;
   logic [EgBytesW-1:0] seg_eg;
 
-  // After a raced bad chunk we take the I/O's failed state from its next
-  // segment
+  // The planner takes a raced bad chunk as bad or as idle, and only the first
+  // sets the record's failed bit. So the I/O stays failed when its record
+  // was, and otherwise its next segment tells us which way it went.
   logic failed;
 
-  assign failed      = place.fail_unknown ? seg.fail : place.failed;
+  assign failed      = place.failed || (place.fail_unknown && seg.fail);
   // A unit past 2^64 - 1 fails the rest of the I/O. Without a tail the
   // chunk's remaining bytes then leave as one failed segment.
   assign at_max      = &place.unit;
@@ -354,7 +355,7 @@ module sj_seg_contract
       next = place_q[c];
       if (here && first && head.bad && place.left != '0) begin
         if (raced) begin
-          next.fail_unknown = 1'b1;
+          next.fail_unknown = !place.failed;
         end else begin
           next.failed = 1'b1;
         end
