@@ -8,8 +8,8 @@ prove2
 cover2
 
 [options]
-prove: mode bmc
-prove: depth 8
+prove: mode prove
+prove: depth 2
 prove_byte: mode bmc
 prove_byte: depth 7
 cover: mode cover
@@ -44,14 +44,15 @@ control: !test "$(grep -c 'stream\[BlockW\*i+:8\], stream\[BlockW\*i+8+:8\]' sj_
 # The two-lane tasks are not default tasks, for their run time
 prove2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 cover2: read_slang -G Lanes=2 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
-prove: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 prove_byte: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 cover: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 induct: read_slang -G Helpers=1 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
+prove: read_slang -G Helpers=1 -G ByteHelpers=0 --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 control: read_slang --top sj_repack_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_skid.sv sj_rec_wbuf.sv sj_repack_swap.sv sj_window_contract.sv sj_group_contract.sv sj_seg_contract.sv sj_repack_fv.sv
 prep -top sj_repack_fv
-# The bounded check is split in two tasks that run side by side: the
-# tracked byte, and everything else
+# The tracked byte is checked by BMC in a task of its own. The prove task
+# takes everything else by induction, with the helpers that do not follow
+# the byte.
 prove: chformal -assert -remove sj_repack_fv/no_stray_byte sj_repack_fv/byte_*
 prove_byte: chformal -assert -remove sj_repack_fv/u_group_contract.* sj_repack_fv/pop_within_window sj_repack_fv/open_bytes_are_carried sj_repack_fv/pieces_in_segment_order sj_repack_fv/order_depth
 memory_map

@@ -6,6 +6,7 @@ module sj_repack_fv
     parameter  int Lanes      = 1,
     parameter  int NumCtx     = 4,
     parameter  bit Helpers    = 1'b0,
+    parameter  bit ByteHelpers = 1'b1,
     localparam int BeatW      = Lanes * BlockW,
     localparam int BeatBytes  = BeatW / 8,
     localparam int ShiftW     = $clog2(BeatBytes),
@@ -66,6 +67,12 @@ module sj_repack_fv
   logic   [Lanes-1:0] ing_seq_lane_valid;
   piece_t [Lanes-1:0] ing_seq_piece;
   logic               start_q = 1'b1;
+
+  typedef struct packed {
+    group_t group;
+    logic   lane_valid;
+    piece_t piece;
+  } lane_group_t;
 
   always_ff @(posedge clk) begin
     start_q <= 1'b0;
@@ -162,6 +169,9 @@ module sj_repack_fv
   // Segments by the window bytes they cover and the stream place of their
   // first byte. A chunk starts on a beat of its own.
   typedef struct packed {
+    logic               pieces_before;
+    logic               last_before;
+    logic               out_before;
     seg_t               seg;
     logic [AddrW-1:0]   addr;
     logic [PlaceW-1:0]  place;
@@ -187,6 +197,27 @@ module sj_repack_fv
   assign seg_now.addr = {chunk_base_q, ShiftW'(0)} + AddrW'(chunk_off_q);
   assign seg_now.place = ctx_ing_seg.idle ? idle_bytes_q[seg_ctx] : ctx_bytes_q[seg_ctx];
   assign seg_now.serial = serial_q;
+
+  // Marks of the segments ahead in the chunk
+  logic out_plan_q;
+  logic last_plan_q;
+  logic pieces_plan_q;
+
+  assign seg_now.out_before = out_plan_q;
+  assign seg_now.last_before = last_plan_q;
+  assign seg_now.pieces_before = pieces_plan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_plan_q    <= 1'b0;
+      last_plan_q   <= 1'b0;
+      pieces_plan_q <= 1'b0;
+    end else if (seg_fire) begin
+      out_plan_q    <= !ctx_ing_seg.chunk_last && (out_plan_q || ctx_ing_seg.out_last);
+      last_plan_q   <= !ctx_ing_seg.chunk_last && (last_plan_q || ctx_ing_seg.last_piece);
+      pieces_plan_q <= !ctx_ing_seg.chunk_last && (pieces_plan_q || seg_sum >= PosW'(16) || (ctx_ing_seg.flush && seg_sum != '0));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,11 +268,8 @@ module sj_repack_fv
   logic                       chunk_io_end;
   logic      [ ChunkCntW-1:0] chunks_open;
 
-  // A failed record never meets a bad chunk whose header came before it. The
-  // segment contract lets that chunk's next segment clear the failure, and
-  // the record, which has no tail, is then cut off the block grid.
   assign hdr_ready = 1'b1;
-  assign rec_fire   = rec_valid && !io_open[rec_ctx] && (!rec_failed || (chunks_open == '0 && !hdr_valid));
+  assign rec_fire  = rec_valid && !io_open[rec_ctx];
   assign unit_bytes = UnitBytesW'(rec_unit_bytes);
   assign tailed = unit_bytes[3:0] != '0;
   assign held_at = {unit_bytes[UnitBytesW-1:4], 4'b0000};
@@ -289,6 +317,17 @@ module sj_repack_fv
     end
   end
 
+  // Where each context's I/O ends, for the induction helpers
+  logic [NumCtx-1:0][5:0] io_end_bytes_q;
+  logic [NumCtx-1:0][8:0] io_end_unit_q;
+
+  always_ff @(posedge clk) begin
+    if (rec_fire) begin
+      io_end_bytes_q[rec_ctx] <= rec_end;
+      io_end_unit_q[rec_ctx]  <= 9'(rec_unit) + 9'(rec_units);
+    end
+  end
+
   // Segment contract, assumed
   sj_seg_contract #(
       .Assume    (1'b1),
@@ -320,6 +359,8 @@ module sj_repack_fv
   // the next piece, and out_piece_q counts its pieces already taken.
   logic [PosW-1:0] order_pieces_q[OrderDepth];
   logic [SerialW-1:0] order_serial_q[OrderDepth];
+  seg_t order_seg_q[OrderDepth];
+  logic order_out_before_q[OrderDepth];
   logic [$clog2(OrderDepth+1)-1:0] order_count_q;
   logic [PosW-1:0] out_piece_q;
   logic [PosW-1:0] now_pieces;
@@ -347,7 +388,7 @@ module sj_repack_fv
       order_count_q <= '0;
       out_piece_q   <= '0;
     end else begin
-      if (seg_fire) begin
+      if (order_push) begin
         serial_q <= serial_q + 1'b1;
       end
       order_count_q <= order_count_q + ($clog2(
@@ -368,12 +409,50 @@ module sj_repack_fv
       if (order_push && 32'(order_count_q) - 32'(order_pop) == i) begin
         order_pieces_q[i] <= now_pieces;
         order_serial_q[i] <= serial_q;
+        order_seg_q[i]    <= ctx_ing_seg;
+        order_out_before_q[i] <= out_plan_q;
       end else if (order_pop) begin
         order_pieces_q[i] <= (i + 1 < OrderDepth) ? order_pieces_q[(i+1)%OrderDepth] : '0;
         order_serial_q[i] <= (i + 1 < OrderDepth) ? order_serial_q[(i+1)%OrderDepth] : '0;
+        order_seg_q[i]    <= (i + 1 < OrderDepth) ? order_seg_q[(i+1)%OrderDepth] : '0;
+        order_out_before_q[i] <= (i + 1 < OrderDepth) ? order_out_before_q[(i+1)%OrderDepth] : '0;
       end
     end
   end
+
+  // Piece number index of a segment at one lane, without its data and fail bit
+  function automatic lane_group_t expect_piece(seg_t seg, logic [PosW-1:0] index);
+    logic [PosW-1:0] sum;
+    logic [PosW-1:0] full;
+    logic [PosW-1:0] pieces;
+    logic            short_piece;
+    lane_group_t     out;
+    sum = PosW'(seg.open_bytes) + PosW'(seg.seg_bytes);
+    full = sum >> 4;
+    short_piece = seg.flush && sum[3:0] != '0;
+    pieces = full + PosW'(short_piece);
+    out = '0;
+    out.group.ctx = seg.ctx;
+    out.group.chunk_first = seg.chunk_first && index == '0;
+    out.group.chunk_last = seg.last_piece && index + 1'b1 == pieces;
+    out.group.unit_begin = seg.unit_begin && index == '0;
+    out.group.tq_pop = seg.tq_pop && index == '0;
+    out.group.unit = seg.unit;
+    out.group.fail = seg.fail;
+    out.group.idle = seg.idle;
+    out.lane_valid = 1'b1;
+    out.piece.bytes = (index == full) ? PieceBytesW'(sum[3:0]) : PieceBytesW'(16);
+    out.piece.hold = seg.hold && index + 1'b1 == full;
+    out.piece.tail = seg.tail && index == full;
+    if (seg.tail) begin
+      out.piece.out_last = seg.out_last && index == full;
+    end else if (seg.hold) begin
+      out.piece.out_last = seg.out_last && index + PosW'(2) == full;
+    end else begin
+      out.piece.out_last = seg.out_last && index + 1'b1 == pieces;
+    end
+    return out;
+  endfunction
 
   // The tracked byte. Its emitting segment is the one that covers it, or for
   // a carried byte the next chunk's first segment of its context.
@@ -626,20 +705,68 @@ module sj_repack_fv
     end
   end
 
-  // Induction helpers, which only the induct task turns on. They tie the
+  // Induction helpers, for the prove and induct tasks. They tie the
   // repacker's segment state and window position to the harness's segment
-  // records.
+  // records, and those records to the segment contract's places.
   if (Helpers) begin : g_helpers
     seg_rec_t             cur;
     logic     [ PosW-1:0] cur_total;
     logic     [AddrW-1:0] cur_at;
     logic     [AddrW-1:0] last_end;
+    logic     [AddrW-1:0] prev_end;
     logic                 last_done;
+
+    // An I/O ends on a block, and a stealing one at a unit end or before the
+    // held block of its last unit
+    logic [NumCtx-1:0] end_ok;
+
+    always_comb begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [UnitBytesW-1:0] unit_size;
+        logic [UnitBytesW-1:0] offset;
+        logic [UnitBytesW-1:0] end_bytes;
+        logic [8:0]            units_left;
+        unit_size = u_seg_contract.place_q[c].unit_bytes;
+        offset = unit_size - u_seg_contract.place_q[c].unit_left;
+        end_bytes = UnitBytesW'(io_end_bytes_q[c]);
+        units_left = io_end_unit_q[c] - u_seg_contract.place_q[c].unit[8:0];
+        end_ok[c] = end_bytes != '0 && end_bytes <= unit_size
+            && (u_seg_contract.place_q[c].steal ?
+                unit_size[3:0] != '0 && (end_bytes == unit_size || (end_bytes[3:0] == '0 && end_bytes < {unit_size[UnitBytesW-1:4], 4'b0000}))
+                : end_bytes[3:0] == '0)
+            && u_seg_contract.place_q[c].unit_left != '0 && u_seg_contract.place_q[c].unit_left <= unit_size;
+        if (units_left == '0) begin
+          end_ok[c] = end_ok[c] && offset < end_bytes
+              && IoBytesW'(u_seg_contract.place_q[c].left) == IoBytesW'(end_bytes - offset);
+        end else begin
+          end_ok[c] = end_ok[c] && units_left <= 9'd7
+              && u_seg_contract.place_q[c].left == IoBytesW'(u_seg_contract.place_q[c].unit_left)
+                 + IoBytesW'(units_left - 1'b1) * IoBytesW'(unit_size) + IoBytesW'(end_bytes);
+        end
+      end
+    end
+
+    logic [1:0][3:0] carry_after;
+    logic [1:0][PosW-1:0] rec_pieces;
+    logic [1:0][PosW-1:0] rec_full;
+    logic [1:0]           rec_short;
+    logic [1:0][PosW-1:0] rec_sum;
+
+    for (genvar k = 0; k < 2; k++) begin : g_carry_after
+      logic [PosW-1:0] sum;
+      assign sum = PosW'(recent_q[k].seg.open_bytes) + PosW'(recent_q[k].seg.seg_bytes);
+      assign carry_after[k] = (recent_q[k].seg.chunk_last && !recent_q[k].seg.flush) ? sum[3:0] : 4'd0;
+      assign rec_sum[k] = sum;
+      assign rec_full[k] = sum >> 4;
+      assign rec_short[k] = recent_q[k].seg.flush && sum[3:0] != '0;
+      assign rec_pieces[k] = rec_full[k] + PosW'(rec_short[k]);
+    end
 
     assign cur = dut.next_valid_q ? recent_q[1] : recent_q[0];
     assign cur_total = PosW'(cur.seg.seg_bytes) + (cur.seg.chunk_first ? PosW'(cur.seg.open_bytes) : '0);
     assign cur_at = {popped_q, dut.shift_q};
     assign last_end = recent_q[0].addr + AddrW'(recent_q[0].seg.seg_bytes);
+    assign prev_end = recent_q[1].addr + AddrW'(recent_q[1].seg.seg_bytes);
     assign last_done = !recent_valid_q[0] || recent_q[0].seg.chunk_last;
 
     always_comb begin
@@ -657,6 +784,118 @@ module sj_repack_fv
           assert ({chunk_base_q, ShiftW'(0)} + AddrW'(chunk_off_q) == last_end);
         end
         assert (!recent_valid_q[1] || recent_valid_q[0]);
+
+        // Segments in the window stream, chunks from a beat of their own
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k] && recent_q[k].seg.chunk_first) begin
+            assert (ShiftW'(recent_q[k].addr) == '0);
+          end
+        end
+        if (recent_valid_q[1]) begin
+          if (recent_q[1].seg.chunk_last) begin
+            assert (recent_q[0].seg.chunk_first && recent_q[0].addr
+                    == ((prev_end + AddrW'(BeatBytes - 1)) & ~AddrW'(BeatBytes - 1)));
+          end else begin
+            assert (!recent_q[0].seg.chunk_first && recent_q[0].addr == prev_end
+                    && recent_q[0].seg.ctx == recent_q[1].seg.ctx && recent_q[0].seg.idle == recent_q[1].seg.idle);
+          end
+        end
+
+        // Stealing marks of a segment against its pieces
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k]) begin
+            assert (!recent_q[k].seg.hold || rec_full[k] != '0);
+            assert (recent_q[k].seg.chunk_last || recent_q[k].seg.flush || rec_sum[k][3:0] == '0);
+            assert (recent_q[k].seg.chunk_last || !recent_q[k].seg.flush || recent_q[k].seg.tail);
+            assert (recent_q[k].seg.chunk_last || rec_pieces[k] != '0);
+            assert (!(recent_q[k].out_before && recent_q[k].seg.last_piece) || rec_pieces[k] != '0);
+            assert (!recent_q[k].seg.tail || (recent_q[k].seg.flush && rec_short[k]));
+            assert (!(recent_q[k].seg.hold && recent_q[k].seg.flush) || recent_q[k].seg.tail);
+            assert (!recent_q[k].seg.tail || rec_full[k] == '0 || recent_q[k].seg.hold);
+            assert (!recent_q[k].seg.out_last || rec_pieces[k] > PosW'(recent_q[k].seg.hold));
+          end
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k] && recent_q[k].seg.chunk_first && recent_q[k].seg.chunk_last) begin
+            assert (recent_q[k].seg.out_last == (rec_pieces[k] > PosW'(recent_q[k].seg.hold)));
+            assert (recent_q[k].seg.last_piece);
+          end
+        end
+        if (recent_valid_q[1] && recent_q[1].seg.chunk_first && !recent_q[1].seg.chunk_last
+            && recent_q[0].seg.chunk_last) begin
+          assert ((recent_q[1].seg.out_last || recent_q[0].seg.out_last)
+                  == (rec_pieces[1] > PosW'(recent_q[1].seg.hold) || rec_pieces[0] > PosW'(recent_q[0].seg.hold)));
+          assert (recent_q[1].seg.last_piece || recent_q[0].seg.last_piece);
+        end
+        if (recent_valid_q[1] && !recent_q[1].seg.chunk_last && recent_q[1].seg.out_last) begin
+          assert (rec_pieces[0] == '0 || (recent_q[0].seg.hold && rec_pieces[0] == PosW'(1)));
+        end
+
+        // Marks ahead in the chunk
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k]) begin
+            assert (!recent_q[k].seg.chunk_first
+                    || (!recent_q[k].out_before && !recent_q[k].last_before && !recent_q[k].pieces_before));
+            assert (!recent_q[k].seg.chunk_last || recent_q[k].last_before || recent_q[k].seg.last_piece);
+            assert (!recent_q[k].last_before || (!recent_q[k].seg.last_piece && rec_pieces[k] == '0));
+            assert (!recent_q[k].seg.last_piece || rec_pieces[k] != '0
+                    || (recent_q[k].seg.chunk_last && !recent_q[k].pieces_before));
+            assert (!recent_q[k].out_before || recent_q[k].pieces_before);
+            assert (recent_q[k].seg.chunk_first || recent_q[k].pieces_before);
+            assert (!recent_q[k].out_before || (!recent_q[k].seg.out_last
+                    && rec_pieces[k] <= PosW'(recent_q[k].seg.hold)));
+          end
+        end
+        if (recent_valid_q[1] && !recent_q[1].seg.chunk_last) begin
+          assert (recent_q[0].out_before == (recent_q[1].out_before || recent_q[1].seg.out_last));
+          assert (recent_q[0].last_before == (recent_q[1].last_before || recent_q[1].seg.last_piece));
+          assert (recent_q[0].pieces_before == (recent_q[1].pieces_before || rec_pieces[1] != '0));
+        end
+        assert (out_plan_q == (u_seg_contract.mid_q && u_seg_contract.out_last_seen_q));
+        assert (last_plan_q == (u_seg_contract.mid_q && u_seg_contract.last_piece_seen_q));
+        assert (pieces_plan_q == (u_seg_contract.mid_q && u_seg_contract.pieces_seen_q));
+        if (u_seg_contract.mid_q) begin
+          assert (u_seg_contract.out_last_seen_q == (recent_q[0].out_before || recent_q[0].seg.out_last));
+          assert (u_seg_contract.last_piece_seen_q == (recent_q[0].last_before || recent_q[0].seg.last_piece));
+          assert (u_seg_contract.pieces_seen_q == (recent_q[0].pieces_before || rec_pieces[0] != '0));
+        end
+
+        // A chunk's pieces end with its last_piece segment
+        for (int k = 0; k < 2; k++) begin
+          if (recent_valid_q[k] && recent_q[k].seg.chunk_last && !recent_q[k].seg.last_piece) begin
+            assert (rec_pieces[k] == '0);
+          end
+        end
+        if (recent_valid_q[1] && !recent_q[1].seg.chunk_last) begin
+          assert (!recent_q[1].seg.last_piece || (!recent_q[0].seg.last_piece && rec_pieces[0] == '0));
+          assert (rec_pieces[1] == '0 || !recent_q[0].seg.last_piece || rec_pieces[0] != '0);
+          assert (!recent_q[1].seg.out_last || !recent_q[0].seg.out_last);
+        end
+        if (!u_seg_contract.mid_q) begin
+          assert (!u_seg_contract.last_piece_seen_q && !u_seg_contract.out_last_seen_q
+                  && !u_seg_contract.pieces_seen_q && !u_seg_contract.egress_seen_q
+                  && u_seg_contract.eg_sum_q == '0);
+        end else begin
+          assert (!recent_q[0].seg.last_piece || u_seg_contract.last_piece_seen_q);
+          assert (!recent_q[0].seg.out_last || u_seg_contract.out_last_seen_q);
+          assert (rec_pieces[0] == '0 || u_seg_contract.pieces_seen_q);
+          assert (rec_pieces[0] <= PosW'(recent_q[0].seg.hold) || u_seg_contract.egress_seen_q);
+          assert (!recent_q[0].out_before || u_seg_contract.egress_seen_q);
+          assert (!u_seg_contract.last_piece_seen_q || recent_q[0].seg.last_piece || rec_pieces[0] == '0);
+        end
+
+        // Carry after the newest segments of their contexts
+        if (recent_valid_q[0] && !recent_q[0].seg.idle) begin
+          assert (carry_q[IndexW'(recent_q[0].seg.ctx)] == carry_after[0]);
+        end
+        if (recent_valid_q[1] && !recent_q[1].seg.idle
+            && !(recent_valid_q[0] && !recent_q[0].seg.idle && recent_q[0].seg.ctx == recent_q[1].seg.ctx)) begin
+          assert (carry_q[IndexW'(recent_q[1].seg.ctx)] == carry_after[1]);
+        end
+        if (recent_valid_q[1] && !recent_q[1].seg.idle && !recent_q[0].seg.idle
+            && recent_q[0].seg.ctx == recent_q[1].seg.ctx && recent_q[0].seg.chunk_first) begin
+          assert (recent_q[0].seg.open_bytes == carry_after[1]);
+        end
         for (int k = 0; k < 2; k++) begin
           if (recent_valid_q[k]) begin
             assert (32'(recent_q[k].seg.ctx) < NumCtx);
@@ -689,6 +928,21 @@ module sj_repack_fv
           assert (u_seg_contract.live_q == !recent_q[0].seg.idle);
           assert (!u_seg_contract.live_q
                   || u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].open_bytes == '0);
+          if (u_seg_contract.live_q) begin
+            assert (io_open[IndexW'(recent_q[0].seg.ctx)]);
+            assert (!u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].fail_unknown);
+            assert (u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].unit_left
+                    == u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].unit_bytes);
+          end
+          if (u_seg_contract.live_q && !u_seg_contract.over_q) begin
+            assert (u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].steal
+                    || !u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].failed);
+            assert (recent_q[0].seg.flush == u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].steal
+                    && recent_q[0].seg.tail == u_seg_contract.place_q[IndexW'(recent_q[0].seg.ctx)].steal);
+          end
+          if (u_seg_contract.live_q && u_seg_contract.over_q) begin
+            assert (recent_q[0].seg.flush && recent_q[0].seg.tail);
+          end
         end
 
         // Open bytes of every context against the carry
@@ -697,11 +951,19 @@ module sj_repack_fv
             assert (u_seg_contract.place_q[c].unit_bytes >= UnitBytesW'(16)
                     && u_seg_contract.place_q[c].unit_bytes <= UnitBytesW'(48));
             if (!u_seg_contract.place_q[c].failed || u_seg_contract.place_q[c].fail_unknown
+                || u_seg_contract.place_q[c].steal
                 || (u_seg_contract.mid_q && u_seg_contract.live_q && !u_seg_contract.over_q
                     && !u_seg_contract.wrap_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c))) begin
               assert (u_seg_contract.place_q[c].unit_left <= u_seg_contract.place_q[c].unit_bytes);
               assert (4'(u_seg_contract.place_q[c].unit_bytes - u_seg_contract.place_q[c].unit_left)
                       == u_seg_contract.place_q[c].open_bytes);
+            end
+            assert (32'(u_seg_contract.place_q[c].left) <= MaxIo);
+            assert (u_seg_contract.place_q[c].unit[UnitW-1:9] == '0
+                    && u_seg_contract.place_q[c].unit[8:0] <= io_end_unit_q[c]);
+            if ((u_seg_contract.place_q[c].steal || !u_seg_contract.place_q[c].failed)
+                && !(u_seg_contract.mid_q && u_seg_contract.over_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c))) begin
+              assert (end_ok[c]);
             end
             if (!u_seg_contract.place_q[c].steal && u_seg_contract.place_q[c].unit_bytes[3:0] != '0) begin
               assert (u_seg_contract.place_q[c].failed && !u_seg_contract.place_q[c].fail_unknown);
@@ -730,11 +992,12 @@ module sj_repack_fv
                   && dut.seg_q.unit == cur.seg.unit && dut.seg_q.fail == cur.seg.fail
                   && dut.seg_q.idle == cur.seg.idle);
           assert (dut.no_record_q == cur.seg.idle);
-          assert (dut.left_q != '0);
+          assert (dut.left_q != '0 && PosW'(dut.left_q) <= cur_total);
           if (dut.first_group_q) begin
             assert (PosW'(dut.left_q) == cur_total);
           end else begin
             assert (PosW'(dut.left_q) + PosW'(BeatBytes) <= cur_total);
+            assert (ShiftW'(cur_total - PosW'(dut.left_q)) == '0);
           end
           if (dut.carry_front_q) begin
             assert (dut.first_group_q && cur.seg.chunk_first && !cur.seg.idle
@@ -781,6 +1044,56 @@ module sj_repack_fv
 
     out_t [1:0] held;
     logic [1:0] held_valid;
+
+    // Segments in the order queue keep the rules of the segment contract
+    logic [OrderDepth-1:0][PosW-1:0] queue_pieces;
+    logic [OrderDepth-1:0]           queue_ok;
+
+    always_comb begin
+      for (int i = 0; i < OrderDepth; i++) begin
+        logic [PosW-1:0] sum;
+        logic [PosW-1:0] full;
+        logic            short_piece;
+        sum = PosW'(order_seg_q[i].open_bytes) + PosW'(order_seg_q[i].seg_bytes);
+        full = sum >> 4;
+        short_piece = order_seg_q[i].flush && sum[3:0] != '0;
+        queue_pieces[i] = full + PosW'(short_piece);
+        queue_ok[i] = (!order_seg_q[i].hold || full != '0)
+            && (!order_seg_q[i].tail || short_piece)
+            && (!order_seg_q[i].tail || full == '0 || order_seg_q[i].hold)
+            && (!(order_seg_q[i].hold && order_seg_q[i].flush) || order_seg_q[i].tail)
+            && (!order_seg_q[i].out_last || queue_pieces[i] > PosW'(order_seg_q[i].hold))
+            && (!order_seg_q[i].idle || (order_seg_q[i].chunk_first && order_seg_q[i].chunk_last
+                && order_seg_q[i].flush && order_seg_q[i].open_bytes == '0
+                && !order_seg_q[i].hold && !order_seg_q[i].tail))
+            && (order_seg_q[i].chunk_last || order_seg_q[i].flush || sum[3:0] == '0)
+            && 32'(order_seg_q[i].ctx) < NumCtx
+            && (order_seg_q[i].chunk_first || order_seg_q[i].open_bytes == '0)
+            && (!order_seg_q[i].chunk_last || order_seg_q[i].last_piece || queue_pieces[i] == '0)
+            && (order_seg_q[i].chunk_last || !order_seg_q[i].flush || order_seg_q[i].tail)
+            && (order_seg_q[i].chunk_last || queue_pieces[i] != '0)
+            && (!(order_out_before_q[i] && order_seg_q[i].last_piece) || queue_pieces[i] != '0)
+            && (!order_out_before_q[i] || (!order_seg_q[i].out_last
+                && queue_pieces[i] <= PosW'(order_seg_q[i].hold)));
+      end
+    end
+
+    logic [PosW-1:0] head_out_index;
+
+    always_comb begin
+      logic [PosW-1:0] sum;
+      logic [PosW-1:0] full;
+      sum = PosW'(order_seg_q[0].open_bytes) + PosW'(order_seg_q[0].seg_bytes);
+      full = sum >> 4;
+      head_out_index = order_seg_q[0].tail ? full : order_seg_q[0].hold ? full - PosW'(2) : queue_pieces[0] - 1'b1;
+    end
+
+    // What each held group should be, from the segment order
+    lane_group_t [1:0] slot_exp;
+
+    assign slot_exp[0] = expect_piece(order_seg_q[0], out_piece_q);
+    assign slot_exp[1] = (out_piece_q + 1'b1 < order_pieces_q[0]) ?
+        expect_piece(order_seg_q[0], out_piece_q + 1'b1) : expect_piece(order_seg_q[1], '0);
 
     assign held[0] = dut.u_out.main_data_q;
     assign held[1] = dut.u_out.skid_data_q;
@@ -859,6 +1172,50 @@ module sj_repack_fv
       end
     end
 
+    // Held-block state of every context along the pieces in flight, oldest
+    // first, against the place the segment contract has reached
+    logic [PosW-1:0] cur_full;
+    logic [PosW-1:0] next_full;
+    logic            cur_short;
+    logic            next_short;
+    logic [NumCtx-1:0] hold_plan;
+    logic [NumCtx-1:0] hold_chain_ok;
+
+    assign cur_full = cur_total >> 4;
+    assign next_full = next_total >> 4;
+    assign cur_short = cur.seg.flush && cur_total[3:0] != '0;
+    assign next_short = recent_q[0].seg.flush && next_total[3:0] != '0;
+
+    always_comb begin
+      logic open;
+      for (int c = 0; c < NumCtx; c++) begin
+        hold_plan[c] = u_seg_contract.place_q[c].steal && u_seg_contract.place_q[c].left != '0
+            && u_seg_contract.place_q[c].unit_left <= UnitBytesW'(u_seg_contract.place_q[c].unit_bytes[3:0]);
+        hold_chain_ok[c] = 1'b1;
+        open = u_group_contract.hold_open_q[c];
+        for (int k = 0; k < 2; k++) begin
+          if (held_valid[k] && IndexW'(held[k].group.ctx) == IndexW'(c) && !held[k].group.idle) begin
+            hold_chain_ok[c] = hold_chain_ok[c] && held[k].piece[0].tail == open;
+            open = held[k].piece[0].hold;
+          end
+        end
+        if (dut.p_valid_q && IndexW'(cur.seg.ctx) == IndexW'(c) && !cur.seg.idle && cur_pieces != cur_sent) begin
+          hold_chain_ok[c] = hold_chain_ok[c] && (cur.seg.tail && cur_sent == cur_full) == open;
+          open = cur.seg.hold && !cur_short;
+        end
+        if (dut.next_valid_q && IndexW'(recent_q[0].seg.ctx) == IndexW'(c) && !recent_q[0].seg.idle
+            && next_pieces != '0) begin
+          hold_chain_ok[c] = hold_chain_ok[c] && (recent_q[0].seg.tail && next_full == '0) == open;
+          open = recent_q[0].seg.hold && !next_short;
+        end
+        hold_chain_ok[c] = hold_chain_ok[c] && open == hold_plan[c];
+      end
+    end
+
+    logic [PosW-1:0] cur_out_index;
+
+    assign cur_out_index = cur.seg.tail ? cur_full : cur.seg.hold ? cur_full - PosW'(2) : cur_pieces - 1'b1;
+
     assign cur = dut.next_valid_q ? recent_q[1] : recent_q[0];
     assign cur_total = PosW'(cur.seg.seg_bytes) + (cur.seg.chunk_first ? PosW'(cur.seg.open_bytes) : '0);
     assign cur_pieces = (cur_total >> 4) + PosW'(cur.seg.flush && cur_total[3:0] != '0);
@@ -891,19 +1248,42 @@ module sj_repack_fv
     always_comb begin
       if (rst_n) begin
         assert (!dut.u_out.skid_valid_q || dut.u_out.main_valid_q);
+        for (int i = 0; i + 1 < OrderDepth; i++) begin
+          if (32'(i) + 1 < 32'(order_count_q)) begin
+            assert (order_seg_q[i+1].chunk_first == order_seg_q[i].last_piece);
+            assert (order_seg_q[i].last_piece || order_seg_q[i+1].ctx == order_seg_q[i].ctx);
+            assert (order_seg_q[i].last_piece || order_seg_q[i+1].idle == order_seg_q[i].idle);
+            assert (order_seg_q[i].last_piece
+                    || order_out_before_q[i+1] == (order_out_before_q[i] || order_seg_q[i].out_last));
+            assert (!order_seg_q[i+1].chunk_first || !order_out_before_q[i+1]);
+          end
+        end
+        if (order_count_q != '0) begin
+          assert (u_group_contract.in_chunk_q == (out_piece_q != '0 || !order_seg_q[0].chunk_first));
+          assert (!u_group_contract.in_chunk_q || u_group_contract.chunk_ctx_q == order_seg_q[0].ctx);
+          assert (!u_group_contract.in_chunk_q || u_group_contract.out_seen_q
+                  == (order_out_before_q[0] || (order_seg_q[0].out_last && head_out_index < out_piece_q)));
+        end
+        assert (hold_chain_ok == '1);
+        if (u_group_contract.stalled_q) begin
+          assert (dut.u_out.main_valid_q && u_group_contract.stalled_group_q == held[0].group
+                  && u_group_contract.stalled_lane_valid_q == held[0].lane_valid
+                  && u_group_contract.stalled_piece_q == held[0].piece);
+        end
         assert (32'(order_count_q) <= OrderDepth);
         assert (queued - out_piece_q == in_flight);
         assert (order_count_q == '0 || out_piece_q < order_pieces_q[0]);
+        assert (order_count_q != '0 || out_piece_q == '0);
         for (int i = 0; i < OrderDepth; i++) begin
           if (32'(i) < 32'(order_count_q)) begin
-            assert (order_pieces_q[i] != '0);
-            assert (serial_q - order_serial_q[i] <= SerialW'(OrderDepth) && serial_q != order_serial_q[i]);
-            if (i > 0) begin
-              assert (serial_q - order_serial_q[i] < serial_q - order_serial_q[i-1]);
-            end
+            assert (order_pieces_q[i] != '0 && order_pieces_q[i] <= PosW'(MaxChunk / 16 + 1));
+            assert (order_pieces_q[i] == queue_pieces[i] && queue_ok[i]);
+            assert (order_serial_q[i] == serial_q - SerialW'(order_count_q) + SerialW'(i));
           end
         end
-        assert (!tracked_out || found);
+        if (ByteHelpers) begin
+          assert (!tracked_out || found);
+        end
         if (dut.p_valid_q) begin
           if (dut.first_group_q && cur.seg.chunk_first) begin
             assert (!frame_in[2]);
@@ -912,11 +1292,13 @@ module sj_repack_fv
                 || (cur.seg.last_piece && !dut.first_group_q && !cur.seg.flush
                     && dut.left_q < LeftW'(16))));
             assert (!frame_in[2] || frame_ctx[2] == cur.seg.ctx);
+            assert (!frame_in[2] || frame_out[2] == (cur.out_before || (cur.seg.out_last && cur_out_index < cur_sent)));
           end
         end else begin
           assert (frame_in[2] == (recent_valid_q[0] && !recent_q[0].seg.chunk_last
                                   && !recent_q[0].seg.last_piece));
           assert (!frame_in[2] || frame_ctx[2] == recent_q[0].seg.ctx);
+          assert (!frame_in[2] || frame_out[2] == (recent_q[0].out_before || recent_q[0].seg.out_last));
         end
         if (recent_valid_q[0] && !recent_q[0].seg.chunk_last) begin
           assert (next_pieces != '0);
@@ -933,13 +1315,19 @@ module sj_repack_fv
             assert (!held[k].piece[0].hold || held[k].piece[0].bytes == PieceBytesW'(16));
             assert (!held[k].piece[0].tail || held[k].piece[0].bytes != PieceBytesW'(16));
             assert (!(held[k].piece[0].hold && held[k].piece[0].tail));
+            assert (!held[k].group.idle || (!held[k].piece[0].hold && !held[k].piece[0].tail));
+            assert (slot_exp[k].group == held[k].group && slot_exp[k].piece.bytes == held[k].piece[0].bytes
+                    && slot_exp[k].piece.hold == held[k].piece[0].hold
+                    && slot_exp[k].piece.tail == held[k].piece[0].tail
+                    && slot_exp[k].piece.out_last == held[k].piece[0].out_last);
             assert (32'(held[k].group.ctx) < NumCtx);
             assert (held[k].group.chunk_first == !frame_in[k]);
             assert (held[k].group.chunk_first || held[k].group.ctx == frame_ctx[k]);
             assert (!(frame_in[k] && frame_out[k] && !held[k].piece[0].hold));
             assert (!(held[k].piece[0].out_last && ((frame_in[k] && frame_out[k])
                                                     || held[k].piece[0].hold)));
-            if (tracked_out && track_slot == PosW'(k)) begin
+            if (!ByteHelpers) begin
+            end else if (tracked_out && track_slot == PosW'(k)) begin
               assert (IndexW'(held[k].group.ctx) == track_ctx_q
                       && slot_place[k] + PlaceW'(emit_pos_q[3:0]) == track_place_q);
               assert (held[k].piece[0].data == BlockW'(track_value_q) << {emit_pos_q[3:0], 3'b000});
@@ -960,20 +1348,36 @@ module sj_repack_fv
             end
           end
         end
-        assert (!recent_valid_q[0] || recent_q[0].serial == serial_q - 1'b1);
-        assert (!recent_valid_q[1] || recent_q[1].serial == serial_q - 2'd2);
+        assert (!recent_valid_q[0] || recent_q[0].serial == serial_q - SerialW'(next_pieces != '0));
+        assert (!recent_valid_q[1] || recent_q[1].serial
+                == recent_q[0].serial - SerialW'(g_helpers.rec_pieces[1] != '0));
+        for (int i = 0; i < OrderDepth; i++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (32'(i) < 32'(order_count_q) && recent_valid_q[k] && g_helpers.rec_pieces[k] != '0
+                && order_serial_q[i] == recent_q[k].serial) begin
+              assert (order_seg_q[i] == recent_q[k].seg && order_out_before_q[i] == recent_q[k].out_before
+                      && order_pieces_q[i] == g_helpers.rec_pieces[k]);
+            end
+          end
+        end
         if (dut.next_valid_q && next_pieces != '0) begin
           assert (order_count_q != '0 && order_serial_q[order_count_q-1] == recent_q[0].serial
-                  && order_pieces_q[order_count_q-1] == next_pieces);
+                  && order_pieces_q[order_count_q-1] == next_pieces
+                  && order_seg_q[order_count_q-1] == recent_q[0].seg
+                  && order_out_before_q[order_count_q-1] == recent_q[0].out_before);
         end
         if (dut.p_valid_q && cur_pieces != cur_sent) begin
           assert (order_count_q != '0);
           if (dut.next_valid_q && next_pieces != '0) begin
             assert (order_count_q >= 2 && order_serial_q[order_count_q-2] == cur.serial
-                    && order_pieces_q[order_count_q-2] == cur_pieces);
+                    && order_pieces_q[order_count_q-2] == cur_pieces
+                    && order_seg_q[order_count_q-2] == cur.seg
+                    && order_out_before_q[order_count_q-2] == cur.out_before);
           end else begin
             assert (order_serial_q[order_count_q-1] == cur.serial
-                    && order_pieces_q[order_count_q-1] == cur_pieces);
+                    && order_pieces_q[order_count_q-1] == cur_pieces
+                    && order_seg_q[order_count_q-1] == cur.seg
+                    && order_out_before_q[order_count_q-1] == cur.out_before);
           end
         end
       end
@@ -1006,8 +1410,38 @@ module sj_repack_fv
     end
   end
 
+  // A stealing pair of one I/O with a group of another I/O between its held
+  // block and its tail
+  logic [NumCtx-1:0] pair_split_q;
+  logic              live_taken;
+  logic              tail_taken;
+
+  assign live_taken = take && group_tracked && !ing_seq_group.idle && !ing_seq_group.fail;
+
+  always_comb begin
+    tail_taken = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      tail_taken = tail_taken || (ing_seq_lane_valid[l] && ing_seq_piece[l].tail && !ing_seq_piece[l].fail);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_split_q <= '0;
+    end else if (take && group_tracked && !ing_seq_group.idle) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (IndexW'(ing_seq_group.ctx) == IndexW'(c)) begin
+          pair_split_q[c] <= 1'b0;
+        end else if (live_taken && u_group_contract.hold_open_q[c]) begin
+          pair_split_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      interleaved_tail : cover (live_taken && tail_taken && pair_split_q[IndexW'(ing_seq_group.ctx)]);
       carried_after_other_chunk :
       cover (take && seen && carried_q && other_chunk_q && ing_seq_group.chunk_first);
       held_then_tail_in_chunk :
