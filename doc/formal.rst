@@ -117,7 +117,7 @@ the context's stream of each piece) for a harness to use. The
        not see the planner's chunk inputs
    * - piece groups ``ing_seq_*``, repacker to sequencer
      - ``sj_group_contract``
-     - ``repack``, bounded at 8 cycles (7 for the tracked byte)
+     - ``repack``, unbounded
      - ``seq``
    * - lane inputs and outputs ``seq_lane_*``, ``lane_seq_*``
      - ``sj_lane_contract``
@@ -238,12 +238,12 @@ the tasks that are not default come from earlier runs.
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
        window contracts assumed
-     - ``smtbmc bitwuzla``, in two tasks
-     - pass, bounded at 8 cycles from reset for the group contract and at 7
-       for the tracked byte. The cover reaches a carried byte completed
-       after another context's chunk at step 6, and the control copy fails
-       at step 4.
-     - 1 min 2 s to 2 min 44 s, run alone
+     - k-induction, depth 2, and BMC for the tracked byte, ``smtbmc
+       bitwuzla``
+     - pass, unbounded for the group contract, the tracked byte bounded at
+       7 cycles from reset. The cover reaches two interleaved I/Os with a
+       stealing tail at step 6, and the control copy fails at step 4.
+     - 3 min 39 s on one core (``-j 1``), run alone
    * - ``seq``
      - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
        ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
@@ -365,28 +365,23 @@ comes from a flop of the receiver.
 The theorem is not yet complete. These are the gaps, each an assumption
 that no proof discharges or a link that is proved only for a bounded time:
 
-- The ``planner`` and ``repack`` proofs are bounded, the planner at 9
-  cycles from reset and the repacker at 8 (7 for its tracked byte). The
-  segment, egress header and group contracts are therefore proved only for
-  those first cycles, and beyond them they are checked as assertions in the
-  top-level tests alone. No solver finished the next step in 5 to 14
-  minutes. The planner's induction lacks an invariant that ties every queued
-  segment to the place the segment contract expects for it, and the
-  egress header count of a chunk cut in part. The repacker's induction
-  lacks a carry record per segment in flight (the harness keeps only the
-  newest carry of each context), then ties of the group contract's
-  held-block flag and of the tracked byte in the window and carry record.
+- The ``planner`` proof is bounded at 9 cycles from reset, so the segment
+  and egress header contracts are proved only for those first cycles, and
+  beyond them they are checked as assertions in the top-level tests alone.
+  No solver finished the next step in 5 to 14 minutes. The planner's
+  induction lacks an invariant that ties every queued segment to the place
+  the segment contract expects for it, and the egress header count of a
+  chunk cut in part.
+- The ``repack`` proof covers the group contract without a bound, but the
+  tracked byte, which shows that every window byte leaves once in its piece
+  and at its place, only for 7 cycles from reset. Its induction lacks
+  helpers for the byte in the window and in the carry record.
 - The ``planner`` and ``repack`` harnesses write plan records the way
   intake does, and only for a context whose I/O has ended. The repack
   harness also keeps its own rules for the chunk headers it does not
   receive (a context below ``NumCtx``, at most 64 bytes, at most two chunks
-  outstanding), for the window addressing (every chunk starts on a beat of
-  its own and its beats are the ones its segments call for), and for a
-  failed plan record, which it writes only when no chunk header is queued or
-  arriving. That last rule covers a hole in ``sj_seg_contract``: the
-  contract takes a segment's failed state from its ``fail`` bit while it
-  does not yet know the record, so after a failed record and a raced
-  ``bad`` chunk it expects open bytes that the carry record does not hold.
+  outstanding) and for the window addressing (every chunk starts on a beat
+  of its own and its beats are the ones its segments call for).
 - ``sj_eg_chunk_contract`` is assumed by the egress proof and asserted by
   no proof, only in the top-level tests. It states that the kept pieces of
   a chunk come after its header, carry its context and add up to its byte
@@ -568,16 +563,15 @@ has failed) and are written only for a context whose I/O has ended. The
 contract runs with ``ChunkDepth`` 2, so at most two chunks are between the
 header port and their last segment.
 
-One more rule keeps a failed plan record away from a ``bad`` chunk whose
-header was taken before the record was written. The contract takes the
-failed state of such an I/O from its next segment, and when that segment
-says "not failed" the record, which has no tail, is cut off the block grid.
-The contract then asks for open bytes that the repacker never carried. For
-example, with a failed record of a 40-byte unit starting at block 2 (8 bytes
-left in the unit), a ``bad`` header of the same context in the same cycle,
-and then a 16-byte chunk, the contract sets the open bytes to 8 after that
-chunk, while its one segment emitted a full piece and carried nothing.
-Without the rule ``open_bytes_are_carried`` fails at step 4.
+A ``bad`` chunk whose header was taken before its context's plan record was
+written needs no rule of its own. The segment contract keeps such an I/O
+failed when its record had failed, as the planner does, and only for a
+record that had not failed does it take the failed state from the next
+segment (see Planner). Before that change the harness had to keep failed
+records away from these chunks, because the contract then let the next
+segment clear the failure of a record without a tail, and it asked for open
+bytes that the repacker never carried. With the old contract and without
+the rule, ``open_bytes_are_carried`` fails at step 4.
 
 The transfer property says that the tracked byte leaves exactly once, in the
 piece and lane of its emitting segment that the byte's position gives, at its
@@ -612,26 +606,57 @@ fails at once.
    * - ``pop_within_window``
      - the repacker pops at most the beats its window shows
 
-The check is bounded and split in two tasks that run side by side.
-``prove`` checks the group contract, ``pieces_in_segment_order``,
-``order_depth``, ``open_bytes_are_carried`` and ``pop_within_window``, and
-``prove_byte`` the six assertions on the tracked byte. Each task removes the
-other's assertions with ``chformal``, so together they check every
-assertion. Without the tracked byte in its cone, ``prove`` runs a step
-deeper in the same time. Because
-a header must be taken a cycle before its chunk's first segment, the first
-segment reaches the repacker at step 2 and its first group leaves at step 4.
+The proof has two parts. ``prove`` proves the group contract,
+``pieces_in_segment_order``, ``order_depth``, ``open_bytes_are_carried`` and
+``pop_within_window`` without a bound, by k-induction of depth 2, and
+``prove_byte`` checks the six assertions on the tracked byte for 7 cycles
+from reset. Each task removes the other's assertions with ``chformal``, so
+together they check every assertion. Because a header must be taken a cycle
+before its chunk's first segment, the first segment reaches the repacker at
+step 2 and its first group leaves at step 4.
 
-The ``induct`` task (not a default task) runs k-induction with the helper
-assertions of the harness (``Helpers`` set to 1). They tie the repacker's
-segment register, waiting segment, shift and byte count to the harness's
-segment records and window count, the segment contract's header queue,
-chunk state and places to those records and to the carry bookkeeping, the
-pieces in the output skid and the repacker to the harness's segment order
-and to the group contract's framing, and the skid's pieces to the tracked
-byte. The base case holds at depth 2 and the helpers pass a bounded check of
-6 cycles with every other assertion, but the induction step still fails.
-See What is not covered.
+The induction rests on helper assertions (``Helpers`` set to 1), each proved
+like any other assertion. We keep the last two segments taken, each with
+its window address, its place in the context's stream and three marks of the
+segments ahead of it in its chunk (a piece, ``last_piece`` and
+``out_last``). The order queue keeps each segment with pieces still to
+leave, numbered so that queued segments carry consecutive numbers. The
+helpers then say that:
+
+* the repacker's segment register, waiting segment, shift and byte count
+  match the newest segments and the window count, and a chunk starts on a
+  beat of its own
+* every kept or queued segment is one that the segment contract can send: a
+  held block is a full piece, a tail is the short piece after it, only a
+  chunk's last segment can carry bytes over, and the marks ahead in the
+  chunk agree with the contract's ``*_seen`` flags
+* the carry after the newest segment of each context is what the next
+  first segment of that context opens with (the carry per segment in
+  flight)
+* each context's place in the segment contract stays on its I/O's layout.
+  The harness keeps the unit and the unit offset where the I/O ends, and the
+  bytes left must be those up to that end. The place in the middle of a
+  chunk is at a unit start, and the I/O is still open and has not failed
+  unless it has a tail
+* both pieces in the output skid are the pieces that the queue's head
+  segments give at the head's count of pieces taken, and the group
+  contract's framing, ``out_last`` flag and held-block flag of every context
+  follow from the pieces taken, those in the skid and those the repacker
+  still owes, up to the segment contract's place (a context's held block is
+  open while its place is past the block and before the unit's end)
+
+The tracked-byte helpers of the skid are left out of ``prove``
+(``ByteHelpers`` set to 0). The ``induct`` task (not a default task) keeps
+them and does not close, because the byte's way through the window and the
+carry record has no helper yet (see What is not covered).
+
+Two cover statements show what the bounded part reaches.
+``interleaved_tail`` is a tail of one I/O taken after a group of another
+I/O's context that came between it and its held block, both groups neither
+idle nor failed. It is reached at step 6, so the 7 cycles of ``prove_byte``
+include two interleaved I/Os with a stealing tail on the group interface.
+``carried_after_other_chunk`` is a carried byte completed in a later chunk
+of its context after another context's chunk, also at step 6.
 
 Results
 ~~~~~~~
@@ -658,35 +683,39 @@ Results
      - 9 s
    * - ``repack``, ``prove``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
-       window contracts assumed, all but the tracked-byte assertions
-     - ``smtbmc bitwuzla``, depth 8
-     - pass, bounded at 8 cycles from reset (steps 0 to 7)
-     - 43 s to 1 min 55 s in three runs
+       window contracts assumed, all but the tracked-byte assertions, with
+       the helpers that do not follow the byte
+     - k-induction, ``smtbmc bitwuzla``, depth 2
+     - pass, unbounded
+     - 2 min 40 s
    * - ``repack``, ``prove_byte``
-     - as ``prove``, the six tracked-byte assertions only
+     - as ``prove``, the six tracked-byte assertions only, no helpers
      - ``smtbmc bitwuzla``, depth 7
      - pass, bounded at 7 cycles from reset (steps 0 to 6)
-     - 1 min 1 s to 2 min 44 s in three runs
+     - 53 s
    * - ``repack``, ``cover``
-     - as ``prove``, all assertions
+     - as ``prove_byte``, all assertions
      - ``smtbmc yices``, depth 16
      - pass. A held block and its tail in one chunk and a tracked byte in a
-       tail are reached at step 5, and a carried byte completed in a later
-       chunk of its context after another context's chunk at step 6.
-     - 4 s in the engine
+       tail are reached at step 5. A carried byte completed in a later
+       chunk of its context after another context's chunk, and a tail
+       taken after a group of another I/O that came after its held block
+       (``interleaved_tail``), are reached at step 6.
+     - 3 s
    * - ``repack``, ``control``
      - as ``cover``, with the first two bytes of every piece swapped in a
        copy of ``sj_repack``
      - ``smtbmc bitwuzla``, depth 14
      - pass, the expected failure of ``byte_value`` and ``no_stray_byte``
        at step 4
-     - 4 s in the engine
+     - 1 s
    * - ``repack``, ``induct`` (not a default task)
-     - as ``cover``, with the helper assertions
-     - k-induction, ``smtbmc yices``, depth 2
+     - as ``cover``, with every helper
+     - k-induction, ``smtbmc bitwuzla``, depth 2
      - did not close. The base case passes, and the induction step fails on
-       a helper, the stream bytes of a context.
-     - 5 s
+       ``byte_once`` and ``byte_piece``, for lack of helpers on the tracked
+       byte in the window and the carry record.
+     - 10 s
    * - ``repack``, ``prove2`` (not a default task)
      - as ``cover`` at two lanes
      - ``abc bmc3``, depth 5
@@ -698,50 +727,43 @@ Results
      - ``smtbmc yices``, depth 12
      - pass, the three covers reached by step 6
      - 15 s
-The four default tasks of ``repack`` took 1 min 2 s to 2 min 44 s together
-in three runs with two engines at a time, on a machine loaded one to three
-times over. The
-helper assertions also pass a bounded check of 6 cycles with every other
-assertion (the seventh did not finish in 10 minutes).
+The four default tasks of ``repack`` took 3 min 39 s together with one
+engine at a time (``sby -j 1``), on a machine with two layout runs at a load
+average of about 12. The times above are each task's share of that run.
+An earlier run of ``prove`` alone took 2 min 36 s. The task uses
+``bitwuzla`` because ``yices`` took about three minutes for an induction
+step that ``bitwuzla`` decided in about 20 seconds with nearly the same
+helpers.
 
 The contract checkers were bound in the small top-level build and passed
 the tests ``roundtrip``, ``cts_roundtrip``, ``chunk_any_byte``,
 ``new_io_after_carry``, ``interleave``, ``cts_interleave``, ``errors``,
-``cts_errors``, ``cts_tails`` and ``short_units``. The large build was not
-run with them.
+``cts_errors``, ``cts_tails`` and ``short_units``. With the segment contract
+that keeps a failed record failed, the small build passed ``roundtrip``,
+``cts_roundtrip``, ``random_start``, ``bad_chunk_in_steal`` and ``errors``,
+and the large build ``roundtrip`` (seed 1), with every contract bound.
 
 What is not covered
 ~~~~~~~~~~~~~~~~~~~
 
-The ``repack`` proof is bounded, at 8 cycles for the group contract and the
-segment order and at 7 for the tracked byte. Because headers come a cycle
-ahead of their segments, 7 cycles reach about what 6 did before the harness
-took the segment contract: the carried byte of the hard case and a held
-block with its tail, but not a long chunk, a full window at the time of a
-carry, or a carry record write that waits behind a full write buffer. The
-next step did not finish within 5 minutes in either task on a loaded
-machine, so a deeper bound does not fit the budget.
+The tracked byte is checked for 7 cycles from reset only. That bound reaches
+the carried byte of the hard case, a held block with its tail and two
+interleaved I/Os with a stealing tail, but not a long chunk, a full window
+at the time of a carry, or a carry record write that waits behind a full
+write buffer. Step 7 did not finish within 5 minutes on the loaded machine.
 
-The induction step of the ``induct`` task now fails on the stream bytes of
-a context, where the group contract's place plus the bytes in the skid and
-in the repacker must equal the bytes of the context's segments. The helper
-lacks what a waiting first segment's open bytes are worth when the segment
-ahead of it in the repacker is of the same context, because the harness
-keeps only the latest carry of each context. The next helpers to write are
-that carry per segment in flight, the held-block flag of every context
-against the segment contract's place, the place invariants for a context
-with a tail (the I/O never ends between a held block and its tail), and the
-tracked byte in the window and in the carry record (its write buffer, RAM
-word and held read). The harness numbers segments with 3 bits, which
-cannot wrap within the bounded tasks, but an unbounded proof needs a wider
-number or an invariant that no two segments in flight share one, because
-any number of carry-only segments can pass while the skid is full.
+For an unbounded check of the byte, ``induct`` would need helpers that place
+the tracked byte in the window contract's copy of the window (and its failed
+bit), in the carry record (the write buffer entries, the RAM word and the
+held read), and say that every other byte there is zero. The carry record
+keeps stale bytes past a context's open bytes, so the helper for it has to
+cover only the bytes below the carry that the record holds for that
+context, which lags the harness's carry by the segments in flight.
 
 Besides the contracts, the harness keeps these rules of its own, which no
 contract states: headers of contexts below ``NumCtx`` with at most 64
 bytes, plan records written as intake writes them and only once the
-context's I/O has ended, a failed record never written while a chunk header
-is queued or arriving, at most two chunks in the segment contract, and the
+context's I/O has ended, at most two chunks in the segment contract, and the
 window addressing. Chunks of the window start on a beat of their own, and a
 chunk's beats are the ones its segments' bytes call for. Ingress asserts
 this only in simulation (``sj_ingress_chk``), because the window contract
@@ -751,6 +773,10 @@ only: a piece holding a byte of a failed beat has it set.
 The group contract does not promise that no idle group of a context comes
 between its held block and the tail, because a bad chunk of that context can
 arrive there.
+
+The induction runs at one lane. The two-lane tasks ``prove2`` and ``cover2``
+are bounded at 5 cycles and were not run again after the helpers and the
+change to the segment contract.
 
 Planner
 -------
@@ -786,8 +812,9 @@ header is not ``bad``. A chunk whose header was taken before its context's
 plan record was written can go either way in the planner (see "Descriptors"
 in the interface description), and for such a chunk the contract follows the
 segment's ``idle`` bit. When that chunk is ``bad`` and the planner counted it,
-the I/O fails, which the contract cannot see, so it takes the failed state
-from the I/O's next segment.
+the I/O fails, which the contract cannot see. The planner only ever sets the
+record's failed bit, so an I/O whose record has failed stays failed, and for
+any other I/O the contract takes the failed state from its next segment.
 
 .. list-table:: Plan segment contract (``sj_seg_contract``)
    :header-rows: 1
@@ -915,6 +942,10 @@ the first context's chunk with nothing but the tail (step 13). ``control``
 runs on a copy of ``sj_planner_seg`` whose segments never carry ``hold``,
 checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as expected.
 With two tasks at a time the whole job took 1 min 48 s on a loaded machine.
+After the segment contract kept a failed record failed across a raced
+``bad`` chunk, ``bmc`` passed again at 9 cycles, in 4 min 55 s of wall time
+(1 min 34 s CPU) on the loaded machine. The cover and control tasks were not
+run again for that change.
 
 Step 8 is where the SMT solvers stall. ``smtbmc yices`` checks steps 0 to 7
 in a few seconds. In step 8 ``smtbmc boolector`` sat for 5 minutes and

@@ -28,7 +28,7 @@ timeout 600
 [engines]
 prove: smtbmc bitwuzla
 prove_byte: smtbmc bitwuzla
-induct: smtbmc yices
+induct: smtbmc bitwuzla
 cover: smtbmc yices
 control: smtbmc bitwuzla
 prove2: abc bmc3

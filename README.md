@@ -104,7 +104,7 @@ with any data, or by a reset.
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 647 of 649 lines (99.7%), 928 of 928 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
-| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress, tweak generator. Bounded: planner at 9 cycles, repacker at 8 (7 for its tracked byte). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
+| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress, tweak generator. Repacker: group contract unbounded, tracked byte bounded at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6). Bounded: planner at 9 cycles. The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 16 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` and `sj_ctx` small and the large `sj_egress` and `sj_regs` pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_ctx` misses setup by 5.6 ps after global routing | | `make pnr` |
@@ -123,8 +123,8 @@ corruption or hang. Every feature is built, `make ci` passes, `make synth` passe
 builds on the present RTL, and no known issue below is data corruption or
 a hang. What stands in the way:
 
-- The planner and repacker proofs are bounded, and the composition of the
-  unit proofs has gaps (see the known issues).
+- The planner proof and the repacker's tracked byte are bounded, and the
+  composition of the unit proofs has gaps (see the known issues).
 - `make pnr` has not passed for its default list. Two small and two large
   entries pass global routing but have no finished detailed route, and the
   large `sj_ctx` misses setup (see the known issues).
@@ -176,16 +176,18 @@ a hang. What stands in the way:
   of one direction having a contract checker that the driving unit's proof
   asserts and the receiving unit's proof assumes (`doc/formal.rst`,
   "Composition"). The port and chunk buffer, the sequencer, the stealing
-  unit, egress and the tweak generator are proved without a bound. The
-  planner is proved only for 9 cycles from reset and the repacker for 8 (7
-  for its tracked byte), because no solver tried finished the next step
-  and two attempts each at an induction did not close. Their covers reach
-  the hard cases, and both contracts are checked as assertions in every
+  unit, egress, the tweak generator and the repacker's group contract are
+  proved without a bound. The planner is proved only for 9 cycles from
+  reset, because no solver tried finished the next step and two attempts
+  at an induction did not close. The repacker's tracked byte (every window
+  byte leaves once, in its piece and at its place) is checked for 7 cycles,
+  which its cover shows to reach two interleaved I/Os with a stealing tail,
+  and its induction lacks helpers for the byte in the window and the carry
+  record. The segment contract is checked as an assertion in every
   top-level test.
 - The composition has gaps, which the formal document lists: the planner
   and repacker harnesses write plan records the way intake does and the
-  repacker keeps its own rules for headers, window addressing and failed
-  records (the last covers a hole in the segment contract), the egress
+  repacker keeps its own rules for headers and window addressing, the egress
   proof assumes a chunk framing contract that only the top-level tests
   assert, descriptor intake is in no proof, the sequencer takes every tweak
   as zero (the tweak generator's own contract is proved, on narrowed
