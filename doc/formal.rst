@@ -721,12 +721,12 @@ Results
      - ``abc bmc3``, depth 5
      - pass, bounded at 5 cycles from reset (steps 0 to 4), which reach only
        the first groups of a chunk
-     - 26 s
+     - 14 s
    * - ``repack``, ``cover2`` (not a default task)
      - as ``cover`` at two lanes
      - ``smtbmc yices``, depth 12
-     - pass, the three covers reached by step 6
-     - 15 s
+     - pass, the four covers reached by step 6
+     - 3 s
 The four default tasks of ``repack`` took 3 min 39 s together with one
 engine at a time (``sby -j 1``), on a machine with two layout runs at a load
 average of about 12. The times above are each task's share of that run.
@@ -774,9 +774,8 @@ The group contract does not promise that no idle group of a context comes
 between its held block and the tail, because a bad chunk of that context can
 arrive there.
 
-The induction runs at one lane. The two-lane tasks ``prove2`` and ``cover2``
-are bounded at 5 cycles and were not run again after the helpers and the
-change to the segment contract.
+The induction runs at one lane. At two lanes ``prove2`` checks every
+assertion for 5 cycles only, which reach just the first groups of a chunk.
 
 Planner
 -------
