@@ -757,15 +757,15 @@ default select fails it at every size.
      - 0
      - pass (e)
    * - ``sj_egress@large``
-     - 24,524 (synthesis)
-     - 
-     - +197.1 after global route
-     - +23.7 after global route
-     - 
-     - 
-     - 
-     - 
-     - not routed (g)
+     - 25,712 and 6 macros
+     - 4,550
+     - 192.4
+     - 53.6
+     - 556.8
+     - 28.0
+     - 0
+     - 0
+     - pass (g)
    * - ``sj_regs@large``
      - 31,822 (synthesis)
      - 
@@ -851,10 +851,12 @@ buffers (2,864 before) and met it, and after global routing setup has
 +6.8 ps, on a path into ``u_intake.below_low_cmp_q``, and hold +20.9 ps.
 It was not routed, because no route slot was free in time.
 
-(g) The large egress and register file ran to global routing on the present
-RTL with the settings above, with positive setup and hold at WC by the
-flow's own estimate. Neither was routed, because each route needs about
-10 GB and the two small routes above held the machine's memory.
+(g) The large egress unit was laid out with the settings above. The whole
+run took 79 minutes on three cores, 55 of them in the detailed route, which
+peaked at 8.5 GB. Its netlist passes the gate-level reset check and the
+chunk test. The large register file ran to global routing on the present
+RTL, with +192.2 ps of setup and +32.6 ps of hold at WC by the flow's own
+estimate.
 
 (h) The large context unit missed setup by 5.6 ps after global routing
 (TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
