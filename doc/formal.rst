@@ -246,14 +246,16 @@ the tasks that are not default come from earlier runs.
      - 1 min 2 s to 2 min 44 s, run alone
    * - ``seq``
      - ``sj_xts_seq`` with ``sj_seq_steal``, ``sj_seq_exit``,
-       ``sj_lane_feed`` and the cut lane (real ``sj_lane_ctl``), one lane,
-       ``NumCtx`` 4, ``NumNs`` 2, short package, both directions
-     - k-induction, depth 4
-     - pass, unbounded, both directions, with idle groups free between a
-       held block and its tail. The cover reaches the interleaved stealing
-       pair and an idle group's piece inside a pair at step 14, and both
-       control copies fail.
-     - 2 min 5 s (shared machine, not a CI run)
+       ``sj_lane_feed`` and the cut lanes (real ``sj_lane_ctl``), one and two
+       lanes, ``NumCtx`` 4, ``NumNs`` 2, short package, both directions
+     - k-induction, depth 4, and ``abc bmc3`` at two lanes
+     - pass, unbounded at one lane and bounded at 15 cycles from reset at
+       two lanes, both directions, with idle groups free between a held
+       block and its tail. The covers reach the interleaved stealing pair
+       and an idle group's piece inside a pair at step 14 at both lane
+       counts, and all three control copies fail.
+     - 4 min 33 s with one engine at a time, of which the two-lane tasks
+       took about 3 minutes (shared machine, not a CI run)
    * - ``cts``
      - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
      - k-induction, depth 3
@@ -262,13 +264,17 @@ the tasks that are not default come from earlier runs.
        control copies fail.
      - 60 s (shared machine, not a CI run)
    * - ``egress``
-     - ``sj_egress``, one lane, short package (8 pieces, 4 headers), with the
-       piece, recombined block, ``C_m``, egress header and chunk contracts
-       assumed
-     - ``smtbmc bitwuzla``, induction of depth one split into 28 tasks
-     - pass, unbounded. The cover reaches a ``C_m`` through the RAM path
-       after interleaved chunks at step 17, and the control copy fails.
-     - 7 min 0 s on the loaded shared machine, not yet in a CI run
+     - ``sj_egress``, one lane on the short package (8 pieces, 4 headers)
+       and two lanes with 16 pieces, with the piece, recombined block,
+       ``C_m``, egress header and chunk contracts assumed
+     - ``smtbmc bitwuzla``, induction of depth one split into 28 tasks at
+       one lane, BMC at two lanes
+     - pass, unbounded at one lane and bounded at 9 cycles from reset at two
+       lanes. The cover reaches a ``C_m`` through the RAM path after
+       interleaved chunks at step 17 (one lane) and 15 (two lanes, in a
+       task that is not default), and both control copies fail.
+     - 11 min 28 s with one engine at a time, of which the two-lane tasks
+       took 4 min 24 s (shared machine, not a CI run)
    * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
@@ -408,11 +414,16 @@ that no proof discharges or a link that is proved only for a bounded time:
   and the swap of the last two tweaks in decryption, rest on the top-level
   tests, which compare every ciphertext with OpenSSL. The key manager's
   read port is in no job.
-- The sequencer and egress proofs run at one lane, the repacker at one lane
-  (two lanes bounded at 5 cycles in a task that is not default), and the
-  stealing unit at one and two. The large build's two-lane data path is
-  checked by the bound contracts in simulation only. Every job runs at
-  ``NumCtx`` 4.
+- At two lanes, as in the large build, only the stealing unit is proved
+  without a bound. The sequencer is proved for 15 cycles from reset in both
+  directions, which reach the interleaved stealing pair, and egress for 9
+  cycles, which reach pieces on both lanes and a stealing pair with its C_m
+  but neither the RAM path nor a C_m after another context's chunk. The
+  repacker's two-lane task is bounded at 5 cycles and is not a default
+  task. The helper assertions of the sequencer and egress follow one piece
+  a cycle, and two-lane helpers are not written yet. Beyond these bounds
+  the large build's two-lane data path is checked by the bound contracts in
+  simulation only. Every job runs at ``NumCtx`` 4.
 
 The whole-block task ``order`` of the ``top`` job would close every one of
 these gaps at once for the sizes it runs, but it does not finish (see Top
@@ -980,12 +991,13 @@ interfaces. The harness ``formal/seq/sj_xts_seq_fv.sv`` instantiates
 ``sj_xts_seq`` (with ``sj_seq_steal`` and ``sj_seq_exit`` inside),
 ``sj_lane_feed`` and the cut lane of the top-level proof, so the real
 ``sj_lane_ctl`` pipeline carries every request with the two-mask XOR cipher.
-It runs at ``NumCtx`` 4, ``NumNs`` 2 and one lane on the short package. The
-write sequencer runs with ``TweakSlot`` set, as in the small build, so a free
-tweak encryption can take lane 0 in any cycle. Everything the sequencer
-receives is an input of the harness: piece groups, tweak queue entries,
-tweak record initialisations, key read responses, namespace state, the
-recombined block offer and both kinds of credit.
+It runs at ``NumCtx`` 4, ``NumNs`` 2 and one lane on the short package, and at
+two lanes in the tasks whose names end in ``_l2`` (see Two lanes). At one lane
+the write sequencer runs with ``TweakSlot`` set, as in the small build, so a
+free tweak encryption can take lane 0 in any cycle. Everything the sequencer
+receives is an input of the harness: piece groups, tweak queue entries, tweak
+record initialisations, key read responses, namespace state, the recombined
+block offer and both kinds of credit.
 
 Tracking
 ~~~~~~~~
@@ -1163,8 +1175,70 @@ the ingress skid):
        harness's value checks taken out, ``no_plaintext`` of the contract
        fails at step 14 instead.
 
-The six default tasks took 77 s together with two engines at a time, on
-the shared 8-core machine at a load average of about 20. The same tasks
+Two lanes
+~~~~~~~~~
+
+The same harness runs at two lanes with ``-G Lanes=2``, as the large build
+does. It instantiates one cut lane per lane, and ``TweakSlot`` is off in
+both directions, because tweak encryptions have a lane of their own there.
+Lanes fill from lane 0, so lane ``i`` of a group of the tracked context
+holds that context's piece ``in_count_q + i``. The output side counts the
+pieces of the tracked context over all lanes in lane order, and the
+transfer assertions (``g_out[i].track_*``) and ``recomb_value_out`` are
+checked on every lane.
+
+The helper assertions follow the one-lane pipeline one piece per stage, so
+the harness leaves them out at two lanes (``g_helpers``), and the two-lane
+tasks are BMC from reset. ``abc bmc3`` checks 15 cycles (steps 0 to 14) in
+72 to 100 s for each direction, and each further step
+costs about twice the one before. ``smtbmc yices`` needed 4 min 30 s for
+step 14 alone. The bound reaches every two-lane cover, the hard case
+included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Step, both directions
+   * - ``cover_piece_out``, ``cover_tail_out``
+     - 7
+   * - ``cover_all_lanes`` (an unfailed piece on each lane in one cycle)
+     - 7
+   * - ``cover_track_last_lane`` (the tracked piece leaves on lane 1)
+     - 7
+   * - ``cover_recomb_out``
+     - 12
+   * - ``cover_hard``, ``cover_tracked_hard``, ``cover_split_pair``
+     - 14
+
+The control ``enc_zero_control_l2`` applies the key failure bug of
+``enc_zero_control`` at two lanes and fails ``g_out[0].track_value_out`` at
+step 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - ``enc_bmc_l2``, ``dec_bmc_l2``
+     - ``abc bmc3``, depth 15
+     - pass, bounded at 15 cycles from reset
+   * - ``enc_cover_l2``, ``dec_cover_l2``
+     - ``smtbmc yices``, depth 20
+     - every cover reached, at the steps above
+   * - ``enc_zero_control_l2``
+     - ``smtbmc yices``, depth 16
+     - expected failure of ``g_out[0].track_value_out`` at step 7
+
+The whole job, with its six one-lane and five two-lane default tasks, took
+4 min 33 s with one engine at a time on the shared machine (load average 8
+to 10). The two-lane tasks added about 3 minutes, most of it in
+``enc_bmc_l2`` (83 s in the engine) and ``dec_bmc_l2`` (72 s). Each
+two-lane cover took about 10 s and the control 2 s.
+
+The six one-lane default tasks took 77 s together with two engines at a
+time, on the shared 8-core machine at a load average of about 20. The same tasks
 with the plaintext control took 8 min 42 s at a load average of 30, where
 the plaintext control alone needs about 3 minutes, because it must reach a
 recombined block.
@@ -1182,8 +1256,9 @@ contract now allows that.
 Not covered
 ~~~~~~~~~~~
 
-* Only one lane. The large build's several lanes (``Lanes`` above 1) are
-  covered by the contract checkers in simulation only.
+* At two lanes the proof is bounded at 15 cycles from reset, because the
+  helpers know the one-lane pipeline only. Beyond that, and at more than
+  two lanes, the contract checkers cover the large build in simulation.
 * Tweak values. Every tweak is zero, so a tweak paired with the wrong block
   is not seen. The top-level tests compare ciphertext with OpenSSL.
 * The key check, namespace check and record failure paths are free, so the
@@ -1639,7 +1714,8 @@ The ``egress`` job proves ``sj_egress`` at one lane on the short package
 (``EgressDepth`` 8, ``EgressHeaderDepth`` 4), with the real merge, egress
 buffer with its RAM ring, packer, output skid and header queue. It is an
 induction of depth one that we split into small tasks, because the solvers
-stall on the whole step in one query (see below).
+stall on the whole step in one query (see below). At two lanes the same
+port properties are checked by BMC from reset (see Two lanes).
 
 Harness and shadow
 ~~~~~~~~~~~~~~~~~~
@@ -1894,7 +1970,11 @@ runs them. The whole job took 7 min 0 s of wall time on the shared machine,
 which was loaded with layout runs at the time (load average 9 to 23 on 8
 cores). The first 2 min 38 s of it went to the Yosys runs that prepare the
 30 tasks, one after another, before any solver started. Each task has a
-900-second timeout, which sby counts from the start of the job.
+900-second timeout, which sby counts from the start of the job. After the
+harness took a lane count, the whole job with its two-lane tasks took
+11 min 28 s with one engine at a time (load average about 8). The one-lane
+tasks passed as before within the first 7 min 4 s, with the hard case
+again at step 17, and the two-lane tasks took the remaining 4 min 24 s.
 
 .. list-table::
    :header-rows: 1
@@ -1927,11 +2007,89 @@ query (yices, boolector and bitwuzla did not finish the step within 2 to 10
 minutes). BMC is no way out here. It reached only 9 to 10 steps in a few
 minutes, because the solver has to relate byte sums across every frame.
 
+Two lanes
+~~~~~~~~~
+
+With ``-G Lanes=2`` the harness takes a piece on each lane and keeps them
+the way the merge does: held blocks and tails are dropped, a recombined
+block on lane 0 counts as a full block, and C_m rides on lane 1 beside it,
+failed and zeroed when the recombined block failed. Every kept piece gets
+its chunk number and offset in lane order, and a free input
+(``pick_lane``) chooses the lane of the tracked byte. The port properties
+and the assumed contracts are those of one lane. The helpers take one piece
+a cycle, so the harness leaves them out at two lanes (``g_helpers``) and
+the two-lane tasks are BMC from reset.
+
+The buffer's window holds four pieces per lane. With the short package's
+8 pieces at two lanes every piece would fit in the window and the RAM path
+would never be used, so the two-lane tasks raise ``EgressDepth`` to 16 in
+their copy of the package. The sequencer's credit bound follows it.
+
+``smtbmc bitwuzla`` checks 9 cycles (steps 0 to 8) in about 4 minutes.
+Step 9 did not finish in 4 more minutes, ``abc bmc3`` stayed in frame 8 for
+about 7 minutes until stopped, and ``smtbmc yices`` needed 2 min 45 s for step 7 alone.
+A run with only the data properties (``byte_in_place``,
+``failed_byte_flagged``, ``tail_zero``) was no faster, and its solver
+ended without an answer in step 8. The covers show what the bound reaches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Step
+   * - ``pair_byte_out`` (the tracked byte came in a cycle with a kept
+       piece on each lane, and leaves unfailed)
+     - 6
+   * - ``cm_byte_out`` (the tracked byte is in a C_m on lane 1 beside its
+       recombined block)
+     - 6
+   * - ``tracked_byte_out``, ``tracked_failed_out``, ``stalled_beat``
+     - 7
+   * - ``cm_interleaved_out``
+     - 9
+   * - ``ram_piece_out``
+     - 14
+   * - ``hard_case_out``
+     - 15
+
+So the 9-cycle bound covers pieces on both lanes and a whole stealing pair
+with its C_m, but not a C_m after another context's chunk (step 9) and not
+a tracked byte that passes the RAM (step 14). The default ``cover_l2``
+runs to step 9 and leaves out the two RAM covers, which ``cover_ram_l2``
+(not a default task) reaches. The control ``control_l2`` puts the pieces of
+a cycle into the buffer slots in reverse order, a bug that exists only at
+several lanes, and fails ``byte_in_place`` at step 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Result
+     - Time
+   * - ``bmc_l2``
+     - BMC, 9 steps
+     - pass, bounded at 9 cycles from reset
+     - 4 min 11 s, run alone
+   * - ``cover_l2``
+     - cover, 10 steps, RAM covers removed
+     - every cover reached, by step 9
+     - 12 s
+   * - ``cover_ram_l2`` (not a default task)
+     - cover, 18 steps
+     - every cover reached, the hard case at step 15
+     - 5 min 8 s
+   * - ``control_l2``
+     - BMC, 12 steps, expected to fail
+     - fails as expected at step 6 (``byte_in_place``)
+     - 6 s
+
 Not covered
 ~~~~~~~~~~~
 
-The proof runs at one lane only. The large build's two-lane merge, with C_m
-on the last lane, is not proved. The chunk framing comes from
+At two lanes the proof is bounded at 9 cycles from reset, which reaches
+neither the RAM path nor a C_m after another context's chunk, and the
+two-lane tasks run with 16 pieces instead of 8. The chunk framing comes from
 ``sj_eg_chunk_contract``, which no unit proof asserts (see Chunk contract),
 and the egress header contract is assumed without its chunk rules. The
 depths are those of the short package, and the helpers let pointers wrap at

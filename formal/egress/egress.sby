@@ -29,6 +29,10 @@ data_stall step default
 ports default
 cover default
 control default
+bmc_l2 two_lanes default
+cover_l2 two_lanes covers_l2 default
+cover_ram_l2 two_lanes covers_l2
+control_l2 two_lanes default
 
 [options]
 base: mode bmc
@@ -42,6 +46,14 @@ cover: depth 18
 control: mode bmc
 control: depth 12
 control: expect fail
+bmc_l2: mode bmc
+bmc_l2: depth 9
+covers_l2: mode cover
+cover_l2: depth 10
+cover_ram_l2: depth 18
+control_l2: mode bmc
+control_l2: depth 12
+control_l2: expect fail
 timeout 900
 
 [engines]
@@ -50,10 +62,17 @@ smtbmc bitwuzla
 [script]
 !sed -f sj_pkg_short.sed sj_pkg.sv > sj_pkg_fv.sv
 !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' -e 'IoBytesW = 14;' sj_pkg_fv.sv)" = 7
+# At two lanes a window of 8 pieces would hold all 8 credits and the RAM
+# path would never be used, so those tasks run with 16
+two_lanes: !sed -i -e 's/EgressDepth = 8;/EgressDepth = 16;/' sj_pkg_fv.sv
+two_lanes: !test "$(grep -c 'EgressDepth = 16;' sj_pkg_fv.sv)" = 1
 # The control copy holds back the first piece after reset until the second
 # has passed, and must fail
 control: !sed -f sj_egress_swap.sed sj_egress.sv > sj_egress_swap.sv
 control: !test "$(grep -c -e '(swap_count)' -e '(swap_pieces)' -e 'held_q <= in_pieces' sj_egress_swap.sv)" = 3
+# The two-lane control copy swaps the buffer slots of the pieces of a cycle
+control_l2: !sed -e 's/in_pieces\[slot\] = /in_pieces[Lanes-1-slot] = /' sj_egress.sv > sj_egress_swap.sv
+control_l2: !test "$(grep -c 'in_pieces\[Lanes-1-slot\] = ' sj_egress_swap.sv)" = 1
 base: read_slang -I . -G Mode=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 frame_pointers: read_slang -I . -G Mode=2 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 frame_store: read_slang -I . -G Mode=2 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
@@ -84,7 +103,13 @@ data_stall: read_slang -I . -G Mode=3 -G Pick=7 --top sj_egress_fv sj_pkg_fv.sv 
 ports: read_slang -I . -G Mode=4 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 cover: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 control: read_slang -I . -G Mode=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress_swap.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+bmc_l2: read_slang -I . -G Mode=1 -G Lanes=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+covers_l2: read_slang -I . -G Mode=1 -G Lanes=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+control_l2: read_slang -I . -G Mode=1 -G Lanes=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress_swap.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 prep -top sj_egress_fv
+# The tracked byte leaves through the RAM only from step 14, so the default
+# cover leaves those two covers to cover_ram_l2
+cover_l2: chformal -cover -remove sj_egress_fv/ram_piece_out sj_egress_fv/hard_case_out
 memory_map
 opt -fast
 

@@ -104,7 +104,7 @@ with any data, or by a reset.
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 647 of 649 lines (99.7%), 928 of 928 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
-| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions), stealing unit (one and two lanes), egress, tweak generator. Bounded: planner at 9 cycles, repacker at 8 (7 for its tracked byte). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
+| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator. Bounded: planner at 9 cycles, repacker at 8 (7 for its tracked byte), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 16 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` and `sj_ctx` small and the large `sj_egress` and `sj_regs` pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_ctx` misses setup by 5.6 ps after global routing | | `make pnr` |
@@ -189,8 +189,10 @@ a hang. What stands in the way:
   proof assumes a chunk framing contract that only the top-level tests
   assert, descriptor intake is in no proof, the sequencer takes every tweak
   as zero (the tweak generator's own contract is proved, on narrowed
-  values, but assumed nowhere), and the sequencer, repacker and egress are
-  proved at one lane only.
+  values, but assumed nowhere), and at two lanes the sequencer is proved
+  only for 15 cycles from reset and egress for 9, because their helper
+  assertions follow one piece a cycle, and the repacker for 5 in a task
+  that is not default.
 - The whole-block order tasks (`order` and `order_cover` of
   `formal/top/top.sby`) stay undecided after three attempts (no
   counterexample in frames 0 to 28, every solver stuck in frame 27 to 29),
