@@ -254,8 +254,8 @@ the tasks that are not default come from earlier runs.
        block and its tail. The covers reach the interleaved stealing pair
        and an idle group's piece inside a pair at step 14 at both lane
        counts, and all three control copies fail.
-     - 4 min 33 s with one engine at a time, of which the two-lane tasks
-       took about 3 minutes (shared machine, not a CI run)
+     - 3 min 51 s with one engine at a time, of which the two-lane tasks
+       took 2 min 23 s (shared machine, not a CI run)
    * - ``cts``
      - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
      - k-induction, depth 3
@@ -1184,13 +1184,13 @@ both directions, because tweak encryptions have a lane of their own there.
 Lanes fill from lane 0, so lane ``i`` of a group of the tracked context
 holds that context's piece ``in_count_q + i``. The output side counts the
 pieces of the tracked context over all lanes in lane order, and the
-transfer assertions (``g_out[i].track_*``) and ``recomb_value_out`` are
-checked on every lane.
+transfer assertions (``g_out[i].track_*`` and
+``g_recomb[i].recomb_value_out``) are checked on every lane.
 
 The helper assertions follow the one-lane pipeline one piece per stage, so
 the harness leaves them out at two lanes (``g_helpers``), and the two-lane
 tasks are BMC from reset. ``abc bmc3`` checks 15 cycles (steps 0 to 14) in
-72 to 100 s for each direction, and each further step
+52 to 100 s for each direction over three runs, and each further step
 costs about twice the one before. ``smtbmc yices`` needed 4 min 30 s for
 step 14 alone. The bound reaches every two-lane cover, the hard case
 included:
@@ -1213,7 +1213,8 @@ included:
 
 The control ``enc_zero_control_l2`` applies the key failure bug of
 ``enc_zero_control`` at two lanes and fails ``g_out[0].track_value_out`` at
-step 7.
+step 7. At one lane the non-default ``enc_plain_control`` still fails
+``g_recomb[0].recomb_value_out`` at step 13 (85 s).
 
 .. list-table::
    :header-rows: 1
@@ -1232,10 +1233,10 @@ step 7.
      - expected failure of ``g_out[0].track_value_out`` at step 7
 
 The whole job, with its six one-lane and five two-lane default tasks, took
-4 min 33 s with one engine at a time on the shared machine (load average 8
-to 10). The two-lane tasks added about 3 minutes, most of it in
-``enc_bmc_l2`` (83 s in the engine) and ``dec_bmc_l2`` (72 s). Each
-two-lane cover took about 10 s and the control 2 s.
+3 min 51 s with one engine at a time on the shared machine (load average 8
+to 10). The two-lane tasks added 2 min 23 s, most of it in ``enc_bmc_l2``
+(66 s in the engine) and ``dec_bmc_l2`` (52 s). Each two-lane cover took
+about 11 s and the control 2 s.
 
 The six one-lane default tasks took 77 s together with two engines at a
 time, on the shared 8-core machine at a load average of about 20. The same tasks
@@ -2027,7 +2028,8 @@ their copy of the package. The sequencer's credit bound follows it.
 
 ``smtbmc bitwuzla`` checks 9 cycles (steps 0 to 8) in about 4 minutes.
 Step 9 did not finish in 4 more minutes, ``abc bmc3`` stayed in frame 8 for
-about 7 minutes until stopped, and ``smtbmc yices`` needed 2 min 45 s for step 7 alone.
+about 7 minutes until stopped, and step 7 alone took 2 min 45 s with
+``smtbmc yices`` and 75 s with ``smtbmc boolector`` (25 s with bitwuzla).
 A run with only the data properties (``byte_in_place``,
 ``failed_byte_flagged``, ``tail_zero``) was no faster, and its solver
 ended without an answer in step 8. The covers show what the bound reaches:

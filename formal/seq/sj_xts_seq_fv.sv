@@ -567,6 +567,7 @@ module sj_xts_seq_fv
   logic [BlockW-1:0] recomb_block_q;
   logic recomb_fail_q;
   logic [Lanes-1:0] recomb_out;
+  logic [Lanes-1:0] recomb_any;
 
   always_ff @(posedge clk) begin
     if (cts_seq_recomb_valid && seq_cts_recomb_ready) begin
@@ -575,12 +576,15 @@ module sj_xts_seq_fv
     end
   end
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      recomb_out[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].recomb
-          && !seq_cts_piece[lane].fail;
-      if (rst_n && recomb_out[lane]) begin
-        assert (seq_cts_piece[lane].data == (recomb_block_q ^ RecombMask));
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_recomb
+    assign recomb_any[lane] = seq_cts_valid[lane] && seq_cts_piece[lane].recomb;
+    assign recomb_out[lane] = recomb_any[lane] && !seq_cts_piece[lane].fail;
+
+    always_comb begin
+      if (rst_n && recomb_any[lane]) begin
+        recomb_value_out :
+        assert (seq_cts_piece[lane].fail
+            || (seq_cts_piece[lane].data == (recomb_block_q ^ RecombMask)));
       end
     end
   end
