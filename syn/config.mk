@@ -117,7 +117,6 @@ SJ_HOLD_MARGIN_sj_xts_seq_small = 20
 SJ_HOLD_MARGIN_sj_tweak_gen_small = 15
 SJ_HOLD_MARGIN_sj_ctx_small = 15
 SJ_HOLD_MARGIN_sj_keymgr_small = 15
-SJ_HOLD_MARGIN_sj_ctx_large = 15
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
@@ -140,9 +139,9 @@ SJ_SETUP_MARGIN_sj_keymgr_small = 50
 SJ_SETUP_MARGIN_sj_tweak_gen_small = 30
 
 # The large context unit's intake reduction (unit_last_q, below_low_cmp_q)
-# came out of global routing with 4.6 ps of setup and the planner record
-# RAMs' write data with 2.6 ps of hold, so its repair aims for 20 ps and
-# 15 ps.
+# came out of global routing with 4.6 ps of setup, so its repair aims for
+# 20 ps. It gets no hold margin, because a 15 ps margin lengthened the hold
+# chain on rst_n until its recovery checks failed by 29 ps.
 SJ_SETUP_MARGIN_sj_ctx_large = 20
 
 # The large context unit's clock tree step placed a leaf buffer of its record
