@@ -717,15 +717,15 @@ default select fails it at every size.
      - 0
      - pass (c)
    * - ``sj_xts_seq:enc@small``
-     - 29,080 (synthesis)
-     - 
-     - +13.0 after global route
-     - 
-     - 
-     - +19.9 after global route
-     - 
-     - 
-     - not routed (c)
+     - 37,147 and 3 macros
+     - 5,975
+     - -15.7
+     - 75.9
+     - 453.8
+     - 19.2
+     - 0
+     - 0
+     - fail (c)
    * - ``sj_tweak_gen@small``
      - 46,248 and 3 macros
      - 6,880
@@ -777,11 +777,12 @@ default select fails it at every size.
      - 
      - not routed (g)
    * - ``sj_ctx@large``
-     - 36,024 (synthesis)
+     - 37,001 (synthesis)
      - 
-     - -5.6 after global route
-     - +0.4 after global route
+     - +0.02 after global route
      - 
+     - 
+     - +2.4 after global route
      - 
      - 
      - 
@@ -816,8 +817,16 @@ slack, so after global routing the decrypt direction has +99.8 ps and the
 encrypt direction +13.0 ps, against +140.3 and +127.9 ps before. The
 decrypt direction's route now passes, and its worst hold at BC is still on
 the tweak record's write data, with 16.3 ps. Its netlist passes the
-gate-level reset check. The encrypt direction was not routed, because no
-route slot was free in time.
+gate-level reset check. The encrypt direction's route misses setup at WC by
+15.7 ps (TNS -74.6 ps), 28.7 ps below the estimate after global routing. The
+worst path starts at the group input ``ing_seq_group`` and passes nine hold
+buffers (about 320 ps) before the logic that decides whether the first
+pipeline stage takes the group, whose enable then fans out to about 170 bits
+of ``s1_q``. Hold passes with 19.2 ps at BC, and the netlist passes the
+gate-level reset check. The fix belongs in the RTL: the stage enable should
+not wait for the group input in its arrival cycle. It was not made in time
+for a second route. The route took 55 minutes and peaked at 11.1 GB, after a
+first try was ended by the out-of-memory killer.
 
 (d) The tweak generator keeps its waiting results in a small RAM and each
 queue keeps its head in a register (35,134 cells, 7,459 flops). Its inputs
@@ -856,7 +865,8 @@ run took 79 minutes on three cores, 55 of them in the detailed route, which
 peaked at 8.5 GB. Its netlist passes the gate-level reset check and the
 chunk test. The large register file ran to global routing on the present
 RTL, with +192.2 ps of setup and +32.6 ps of hold at WC by the flow's own
-estimate.
+estimate, and its detailed route was ended by the out-of-memory killer
+after 30 minutes.
 
 (h) The large context unit missed setup by 5.6 ps after global routing
 (TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
@@ -876,21 +886,38 @@ for the cycles after. So the header's context now ends in a few flops and the
 RAM address, and ``rd_data`` still comes one cycle after the read, which
 leaves the planner's cycle counts and the top-level latency and throughput
 figures as they were. The cost is one more select level between the buffer
-entries and the read stage, which has most of a cycle to spare. Neither
-context layout has been run on this RTL yet.
+entries and the read stage, which has most of a cycle to spare.
+
+On this RTL the large unit's clock tree step first failed to legalize a leaf
+buffer of the record RAMs' clock pins, which landed between macros whose
+halos close the channel. That step now places with the 100 um reach the
+other placement steps already had (``syn/cts_place.tcl``). After global
+routing, the header paths have hundreds of picoseconds to spare, and the
+worst setup path is in intake instead: from the namespace entry input
+``scope_ctx_entry`` through a 16-stage carry chain of the range compare into
+``u_intake.below_low_cmp_q``. With no repair margins, setup was +4.6 ps and
+hold +2.6 ps at this point. A 15 ps hold margin lengthened the hold chain on
+``rst_n`` until its recovery checks failed by 29.1 ps, so the unit has no
+hold margin, and with a 20 ps setup target the repair ended at +0.02 ps
+(hold +2.4 ps at BC on a record RAM's write data).
+This is the second attempt at this unit, and it was not routed, because a
+route that starts with no setup slack would not pass and the route slot went
+to the small context unit. The fix belongs in intake, which compares the
+entry in the cycle it arrives (register the entry's fields first, inside the
+three check cycles).
 
 The figures after global routing come from the flow's own estimate of the
-wires. A detailed route needed 5 to 14 GB (ingress 5.2 GB small
-and 7.6 GB large, the decrypt sequencer 10.8 GB, the key manager 11.5 GB
-and the tweak generator 13.3 GB), so we ran at most two at once beside the
-other work on the machine, and each took 1 to 2 hours of wall time there.
-The large ``sj_egress``, ``sj_ctx`` and ``sj_regs`` have no finished
-detailed route on the present RTL (see (g) and (h)). Their earlier
-routes were ended by the kernel's out-of-memory killer (the large ``sj_egress`` twice, at 30% of the
-router's first pass with three other routes beside it, and the large
-``sj_regs`` at 8.8 GB) or stopped to make room (the large ``sj_egress`` at
-7.9 GB in its second pass, the large ``sj_ctx`` at 13.2 GB). Their
-utilization and density settings are those above.
+wires. A detailed route needed 5 to 14 GB (ingress 5.2 GB small and 7.6 GB
+large, the large egress 8.5 GB, the decrypt sequencer 10.8 GB, the encrypt
+sequencer 11.1 GB, the key manager 11.5 GB and the tweak generator
+13.3 GB), so we ran at most two at once beside the other work on the
+machine, and each took 1 to 2 hours of wall time there. The large
+``sj_ctx`` and ``sj_regs`` have no finished detailed route on the present
+RTL (see (g) and (h)). Their routes were ended by the kernel's
+out-of-memory killer (the large ``sj_regs`` at 8.8 GB and again at 11.9 GB
+after 30 minutes, beside the encrypt sequencer's route) or stopped to make
+room (the large ``sj_ctx`` at 13.2 GB, on the RTL before the planner
+change). Their utilization and density settings are those above.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 440 ps in these units,
