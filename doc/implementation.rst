@@ -914,7 +914,7 @@ sequencer 11.1 GB, the key manager 11.5 GB and the tweak generator
 machine, and each took 1 to 2 hours of wall time there. The large
 ``sj_ctx`` and ``sj_regs`` have no finished detailed route on the present
 RTL (see (g) and (h)). Their routes were ended by the kernel's
-out-of-memory killer (the large ``sj_regs`` at 8.8 GB and again at 11.9 GB
+out-of-memory killer (the large ``sj_regs`` at 8.8 GB and again at 11.6 GB
 after 30 minutes, beside the encrypt sequencer's route) or stopped to make
 room (the large ``sj_ctx`` at 13.2 GB, on the RTL before the planner
 change). Their utilization and density settings are those above.
