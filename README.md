@@ -99,15 +99,15 @@ with any data, or by a reset.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.0%, dec 49.2% | enc 33.2%, dec 32.8% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +292 ps, TNS 0, 515,546 cells, 81,318 um2, 51 macros | +195 ps, TNS 0, 1,132,979 cells, 174,063 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +292 ps, TNS 0, 515,546 cells, 81,318 um2, 51 macros | +195 ps, TNS 0, 1,132,979 cells, 174,063 um2, 97 macros, both on the RTL before the planner's late record hit select and the shared AES key step (not run again since) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand on the present RTL and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 647 of 649 lines (99.7%), 928 of 928 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 16 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress` both builds, `sj_xts_seq:dec`, `sj_egress`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` and `sj_ctx` small and the large `sj_egress` and `sj_regs` pass global routing with positive setup and hold slack but have no finished detailed route; the large `sj_ctx` misses setup by 5.6 ps after global routing | | `make pnr` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above, RTL before the planner change | not run | `make gate` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 17 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress`, `sj_egress` both builds, `sj_xts_seq:dec`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` small misses setup by 15.7 ps after routing; the large `sj_ctx` ends global routing with +0.02 ps and was not routed; `sj_ctx` small and the large `sj_regs` have no finished detailed route on the present RTL | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 49.2 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), formal included | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -119,46 +119,55 @@ costs its direction about one cipher latency of idle slots.
 Release 1.0 is not declared yet. A release needs `make ci` with every
 default formal task, `make pnr` for its whole default list and `make synth` to pass
 on the same main, with every feature of the requirements and no known data
-corruption or hang. Every feature is built, `make ci` passes, `make synth` passes for both
-builds on the present RTL, and no known issue below is data corruption or
-a hang. What stands in the way:
+corruption or hang. Every feature is built, `make ci` passes, and no known
+issue below is data corruption or a hang. What stands in the way:
 
 - The planner proof and the repacker's tracked byte are bounded, and the
   composition of the unit proofs has gaps (see the known issues).
-- `make pnr` has not passed for its default list. Two small and two large
-  entries pass global routing but have no finished detailed route, and the
-  large `sj_ctx` missed setup and has not been laid out again since its
-  fix (see the known issues).
+- `make pnr` has not passed for its default list. The encrypt sequencer
+  misses setup after routing and the large context unit after global
+  routing, each on a path whose fix belongs in the RTL, and the small
+  context unit and the large register file have no finished detailed route
+  on the present RTL (see the known issues).
+- `make synth` and `make gate` ran on the RTL before the planner's late
+  record hit select and the shared AES key step, and were not run again.
 
 ## Known issues
 
 - `make pnr` has not passed for its default list of 21 entries. On RTL
-  whose logic has not changed since their runs, 16 entries pass sign-off:
-  `sj_ingress` (both builds), `sj_xts_seq:dec`, `sj_egress`, `sj_cts`,
+  whose logic has not changed since their runs, 17 entries pass sign-off:
+  `sj_ingress` and `sj_egress` (both builds), `sj_xts_seq:dec`, `sj_cts`,
   `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr`
-  (small), and rounds 1, 2 and 14
-  of both AES lanes (three of the rounds ran before the S-boxes shared their
-  inverter, proved equivalent). `doc/implementation.rst` lists every run
-  with its figures.
+  (small), and rounds 1, 2 and 14 of both AES lanes. The rounds ran before
+  both lanes shared the key schedule step, and `make equiv` proves the
+  present rounds equivalent to the RTL before it. Three of them also ran
+  before the S-boxes shared their inverter, which a Yosys SAT miter proved
+  equivalent at the time. `make equiv` also proves the record buffer of the
+  sequencer, stealing unit and repacker unchanged by the planner's change.
+  `doc/implementation.rst` lists every run with its figures.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
   margin costs setup: the large ingress unit went from +145.9 to +74.8 ps at
-  WC. The small key manager, tweak generator and context unit now get a 15
-  ps margin too, and the encrypt sequencer 20 ps.
-- `sj_xts_seq:enc` and `sj_ctx` (small) pass global routing with those
-  margins (setup +13.0 and +6.8 ps, hold +19.9 and +20.9 ps, the flow's own
-  estimates) but have no finished detailed route. The encrypt sequencer's
-  +13.0 ps (it was +127.9 ps before its margin) may not survive routing.
-  The large `sj_egress` and `sj_regs` pass global routing on the present
-  RTL (setup +197.1 and +192.2 ps) and were not routed either.
+  WC. The small key manager, tweak generator and context unit get a 15 ps
+  margin too, and the encrypt sequencer 20 ps.
+- The small `sj_xts_seq:enc` misses setup at WC by 15.7 ps after routing
+  (+13.0 ps after global routing). The path runs from the group input
+  through nine hold buffers into the enable of the first pipeline stage,
+  which fans out to about 170 bits. The stage enable should not depend on
+  the group input in its arrival cycle; that RTL change is not made.
 - The large `sj_ctx` missed setup by 5.6 ps after global routing, on a path
-  from the chunk header input into the planner's record write buffer,
-  whose index compare and select saw the header in the cycle it arrived,
-  behind a chain of hold buffers. The planner's buffer now registers only
-  which entry matched and picks the entry in the next cycle, with the read
-  result in the same cycle as before, so the planner's cycle counts do not
-  change. Neither context layout has been run on this RTL yet.
+  from the chunk header input into the planner's record write buffer. The
+  planner's buffer now registers only which entry matched and picks the
+  entry in the next cycle, with the read result in the same cycle as
+  before, so the planner's cycle counts do not change, and the header paths
+  now have hundreds of picoseconds to spare. The unit's second attempt ends
+  global routing with +0.02 ps on intake's compare of the namespace entry
+  input (a 16-stage carry chain in the entry's arrival cycle), so it was
+  not routed. Intake should register the entry before comparing it.
+- The small `sj_ctx` and the large `sj_regs` have no finished detailed route
+  on the present RTL. The large register file's route was ended twice by
+  the out-of-memory killer.
 - The detailed routes need 5 to 14 GB each on a 23 GB machine and 1 to 2
   hours each on three cores, so at most two can run at once beside the
   other work.
