@@ -5,7 +5,7 @@ The plan was checked before any RTL by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. A second review of the plan added DR12 to
 DR16, and DR17 and DR18 are faults in the plan found while the units were
-built. DR19 and DR20 were found when ``sj_ctx`` was laid out alone. The
+built. DR19, DR20 and DR22 were found when ``sj_ctx`` was laid out alone. The
 abort cases DR14 and DR15 no longer apply because abort was dropped from
 the block, which the requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -238,5 +238,25 @@ exist yet says so.
        ``top-large-latency``, ``top-small-select_readback``,
        ``top-small-desc_meets_command``, ``top-small-tweak_rate``,
        ``top-small-cts_stall_release``, ``make pnr`` (``sj_scope``,
-       ``sj_cts`` and ``sj_egress`` small pass; the sequencer and the tweak
-       generator still fail on other paths, see the known issues)
+       ``sj_cts``, ``sj_egress``, ``sj_tweak_gen``, ``sj_keymgr`` and the
+       decrypt sequencer pass; the encrypt sequencer misses setup on another
+       path, see the known issues)
+   * - DR22
+     - The large ``sj_ctx`` after global routing. The chunk header's
+       context passed the planner's header skid in the cycle it arrived,
+       behind the hold buffers its input needs, into the record write
+       buffer's index compare and its fanout-48 select of the matching
+       entry (-5.6 ps at WC). Registering the header first would cost the
+       latency a cycle (41 against 40).
+     - timing
+     - The planner's record buffer (``sj_rec_wbuf`` with
+       ``LateHitSelect``) registers only which slot holds the youngest
+       match and picks that entry from its new slot in the next cycle, when
+       the read result is due anyway. The other users keep the select in
+       the read cycle.
+     - ``unit-rec_wbuf_late``, ``unit-rec_wbuf``, ``unit-ctx``, formal job
+       ``rec_wbuf`` (``late2``, ``late3``), ``make equiv`` (the default
+       select unchanged), ``top-small-latency``, ``top-large-latency``,
+       ``make pnr`` (``sj_ctx``, large build: the header paths keep
+       hundreds of picoseconds after global routing, the unit ends at
+       +0.02 ps on another path in intake and has no detailed route)
