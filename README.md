@@ -102,13 +102,13 @@ with any data, or by a reset.
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +292 ps, TNS 0, 515,546 cells, 81,318 um2, 51 macros | +195 ps, TNS 0, 1,132,979 cells, 174,063 um2, 97 macros, both on the RTL before the planner's late record hit select and the shared AES key step (not run again since) | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0, run by hand on the present RTL and not in `make test` | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 647 of 649 lines (99.7%), 928 of 928 branches, with 11 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 667 of 669 lines (99.7%), 934 of 934 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above, RTL before the planner change | not run | `make gate` |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 17 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress`, `sj_egress` both builds, `sj_xts_seq:dec`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` small misses setup by 15.7 ps after routing; the large `sj_ctx` ends global routing with +0.02 ps and was not routed; `sj_ctx` small and the large `sj_regs` have no finished detailed route on the present RTL | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 49.2 minutes on two cores (`taskset -c 0,1`, layouts running on the other six), formal included | | `.ci/run` |
+| `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 58.6 minutes on two cores (`taskset -c 0,1`, two layouts running on the other six), formal included (about 23 minutes of it) | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
