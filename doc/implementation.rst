@@ -737,15 +737,15 @@ default select fails it at every size.
      - 0
      - pass (d)
    * - ``sj_ctx@small``
-     - 29,063 (synthesis)
-     - 
-     - +6.8 after global route
-     - 
-     - 
-     - +20.9 after global route
-     - 
-     - 
-     - not routed (f)
+     - 33,573 and 8 macros
+     - 6,266
+     - 32.9
+     - 75.7
+     - 521.1
+     - 16.2
+     - 0
+     - 0
+     - pass (f)
    * - ``sj_keymgr@small``
      - 37,637 and 12 macros
      - 6,890
@@ -767,15 +767,15 @@ default select fails it at every size.
      - 0
      - pass (g)
    * - ``sj_regs@large``
-     - 31,822 (synthesis)
-     - 
-     - +192.2 after global route
-     - +32.6 after global route
-     - 
-     - 
-     - 
-     - 
-     - not routed (g)
+     - 34,341
+     - 3,934
+     - 177.1
+     - 55.5
+     - 524.5
+     - 39.3
+     - 0
+     - 0
+     - pass (g)
    * - ``sj_ctx@large``
      - 37,001 (synthesis)
      - 
@@ -858,15 +858,20 @@ the write data of a planner record RAM (``u_plan_rec``), which routing
 would take. With a 15 ps margin the clock tree step inserted 3,657 hold
 buffers (2,864 before) and met it, and after global routing setup has
 +6.8 ps, on a path into ``u_intake.below_low_cmp_q``, and hold +20.9 ps.
-It was not routed, because no route slot was free in time.
+That run was on the RTL before the planner's late record hit select (see
+(h)). On the present RTL, with the same settings, the unit passed sign-off
+with the figures in the table, and its netlist passes the gate-level reset
+check. The whole run took 58 minutes on three cores, 42 of them in the
+detailed route, which peaked at 10.8 GB.
 
 (g) The large egress unit was laid out with the settings above. The whole
 run took 79 minutes on three cores, 55 of them in the detailed route, which
 peaked at 8.5 GB. Its netlist passes the gate-level reset check and the
 chunk test. The large register file ran to global routing on the present
 RTL, with +192.2 ps of setup and +32.6 ps of hold at WC by the flow's own
-estimate, and its detailed route was ended by the out-of-memory killer
-after 30 minutes.
+estimate. Its detailed route was ended by the out-of-memory killer after
+30 minutes, and the next one passed sign-off with the figures in the table
+(52 minutes, peak 11.7 GB). Its netlist passes the gate-level reset check.
 
 (h) The large context unit missed setup by 5.6 ps after global routing
 (TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
@@ -902,22 +907,21 @@ hold margin, and with a 20 ps setup target the repair ended at +0.02 ps
 (hold +2.4 ps at BC on a record RAM's write data).
 This is the second attempt at this unit, and it was not routed, because a
 route that starts with no setup slack would not pass and the route slot went
-to the small context unit. The fix belongs in intake, which compares the
+to the small context unit, which then passed. The fix belongs in intake, which compares the
 entry in the cycle it arrives (register the entry's fields first, inside the
 three check cycles).
 
 The figures after global routing come from the flow's own estimate of the
 wires. A detailed route needed 5 to 14 GB (ingress 5.2 GB small and 7.6 GB
-large, the large egress 8.5 GB, the decrypt sequencer 10.8 GB, the encrypt
-sequencer 11.1 GB, the key manager 11.5 GB and the tweak generator
-13.3 GB), so we ran at most two at once beside the other work on the
+large, the large egress 8.5 GB, the decrypt sequencer and small context
+unit 10.8 GB, the encrypt sequencer 11.1 GB, the key manager 11.5 GB, the
+large register file 11.7 GB and the tweak generator 13.3 GB), so we ran at most two at once beside the other work on the
 machine, and each took 1 to 2 hours of wall time there. The large
-``sj_ctx`` and ``sj_regs`` have no finished detailed route on the present
-RTL (see (g) and (h)). Their routes were ended by the kernel's
-out-of-memory killer (the large ``sj_regs`` at 8.8 GB and again at 11.6 GB
-after 30 minutes, beside the encrypt sequencer's route) or stopped to make
-room (the large ``sj_ctx`` at 13.2 GB, on the RTL before the planner
-change). Their utilization and density settings are those above.
+``sj_ctx`` has no finished detailed route on the present RTL (see (h)).
+Routes were ended by the kernel's out-of-memory killer (the large
+``sj_regs`` at 8.8 GB and again at 11.6 GB after 30 minutes, beside the
+encrypt sequencer's route) or stopped to make room (the large ``sj_ctx`` at
+13.2 GB, on the RTL before the planner change). Their utilization and density settings are those above.
 
 Once the clock tree is built, a path from a flop to an output port also
 carries the launch clock's insertion delay, 250 to 440 ps in these units,

@@ -107,7 +107,7 @@ with any data, or by a reset.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,405 checks, 1,149 cycles) on the netlist of the small `make synth` run above, RTL before the planner change | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 17 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress`, `sj_egress` both builds, `sj_xts_seq:dec`, `sj_cts`, `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` small misses setup by 15.7 ps after routing; the large `sj_ctx` ends global routing with +0.02 ps and was not routed; `sj_ctx` small and the large `sj_regs` have no finished detailed route on the present RTL | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 19 of 21 entries pass on RTL unchanged in logic since their runs (`sj_ingress`, `sj_egress`, `sj_regs` both builds, `sj_ctx`, `sj_xts_seq:dec`, `sj_cts`, `sj_scope`, `sj_tweak_jump`, `sj_tweak_gen`, `sj_keymgr` small, rounds 1, 2 and 14 of both lanes); `sj_xts_seq:enc` small misses setup by 15.7 ps after routing; the large `sj_ctx` ends global routing with +0.02 ps and was not routed | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within two hours on two cores | 58.6 minutes on two cores (`taskset -c 0,1`, two layouts running on the other six), formal included (about 23 minutes of it) | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -125,20 +125,19 @@ issue below is data corruption or a hang. What stands in the way:
 - The planner proof and the repacker's tracked byte are bounded, and the
   composition of the unit proofs has gaps (see the known issues).
 - `make pnr` has not passed for its default list. The encrypt sequencer
-  misses setup after routing and the large context unit after global
-  routing, each on a path whose fix belongs in the RTL, and the small
-  context unit and the large register file have no finished detailed route
-  on the present RTL (see the known issues).
+  misses setup after routing, and the large context unit has no setup
+  margin left after global routing, each on a path whose fix belongs in
+  the RTL (see the known issues).
 - `make synth` and `make gate` ran on the RTL before the planner's late
   record hit select and the shared AES key step, and were not run again.
 
 ## Known issues
 
 - `make pnr` has not passed for its default list of 21 entries. On RTL
-  whose logic has not changed since their runs, 17 entries pass sign-off:
-  `sj_ingress` and `sj_egress` (both builds), `sj_xts_seq:dec`, `sj_cts`,
-  `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr`
-  (small), and rounds 1, 2 and 14 of both AES lanes. The rounds ran before
+  whose logic has not changed since their runs, 19 entries pass sign-off:
+  `sj_ingress`, `sj_egress` and `sj_regs` (both builds), `sj_ctx`,
+  `sj_xts_seq:dec`, `sj_cts`, `sj_scope`, `sj_tweak_jump`, `sj_tweak_gen`
+  and `sj_keymgr` (small), and rounds 1, 2 and 14 of both AES lanes. The rounds ran before
   both lanes shared the key schedule step, and `make equiv` proves the
   present rounds equivalent to the RTL before it. Three of them also ran
   before the S-boxes shared their inverter, which a Yosys SAT miter proved
@@ -165,9 +164,6 @@ issue below is data corruption or a hang. What stands in the way:
   global routing with +0.02 ps on intake's compare of the namespace entry
   input (a 16-stage carry chain in the entry's arrival cycle), so it was
   not routed. Intake should register the entry before comparing it.
-- The small `sj_ctx` and the large `sj_regs` have no finished detailed route
-  on the present RTL. The large register file's route was ended twice by
-  the out-of-memory killer.
 - The detailed routes need 5 to 14 GB each on a 23 GB machine and 1 to 2
   hours each on three cores, so at most two can run at once beside the
   other work.
