@@ -146,8 +146,8 @@ synth:
 pnr:
 	@NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
 
-# Equivalence of the AES round modules with an earlier revision (ROUND_BASE), by default
-# the RTL that their layouts ran on
+# Equivalence of the AES round modules (ROUND_BASE) and the record buffer's default
+# select (WBUF_BASE) with the revisions their layouts ran on
 equiv:
 	@BUILD=$(BUILD) bash syn/equiv.sh
 

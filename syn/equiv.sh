@@ -29,6 +29,25 @@ read_side() {
   echo "rename sj_aes_${lane}_round $name; design -stash $name"
 }
 
+read_wbuf() {
+  local tree=$1 name=$2 params=$3
+  echo "read_slang $params --top sj_rec_wbuf $tree/rtl/sj_pkg.sv $tree/rtl/common/sj_ram_1r1w.sv" \
+    "$tree/rtl/common/sj_rec_wbuf.sv"
+  echo "hierarchy -top sj_rec_wbuf; proc; flatten; memory -nomap; opt_clean"
+  echo "rename sj_rec_wbuf $name; design -stash $name"
+}
+
+# Yosys must succeed and leave no unproven cell
+verdict() {
+  local status=$1 name=$2 log=$3
+  if [ "$status" -eq 0 ] && grep -q ' 0 are unproven' "$log"; then
+    echo "PASS $name $(grep -o '[0-9]* are proven' "$log")"
+  else
+    echo "FAIL $name, see $log"
+    failed=1
+  fi
+}
+
 failed=0
 for lane in enc dec; do
   for round in $rounds; do
@@ -47,12 +66,7 @@ for lane in enc dec; do
       equiv_add -try sub_q_gold[127:0] sub_state_q_gate
       cd ..
       equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert" > /dev/null 2>&1
-    if [ $? -eq 0 ] && grep -q ' 0 are unproven' "$log"; then
-      echo "PASS sj_aes_${lane}_round Round=$round $(grep -o '[0-9]* are proven' "$log")"
-    else
-      echo "FAIL sj_aes_${lane}_round Round=$round, see $log"
-      failed=1
-    fi
+    verdict $? "sj_aes_${lane}_round Round=$round" "$log"
   done
 done
 
@@ -61,24 +75,14 @@ done
 for set in "128 64 2" "128 256 2" "20 256 2" "97 8 3" "4 4 2"; do
   read -r width contexts entries <<< "$set"
   log=$out/rec_wbuf_${width}_${contexts}_${entries}.log
+  params="-G Width=$width -G NumCtx=$contexts -G Entries=$entries"
   yosys -q -l "$log" -p "
-    read_slang -G Width=$width -G NumCtx=$contexts -G Entries=$entries --top sj_rec_wbuf \
-      $out/wbuf_base/rtl/sj_pkg.sv $out/wbuf_base/rtl/common/sj_ram_1r1w.sv $out/wbuf_base/rtl/common/sj_rec_wbuf.sv
-    hierarchy -top sj_rec_wbuf; proc; flatten; memory -nomap; opt_clean
-    rename sj_rec_wbuf gold; design -stash gold
-    read_slang -G Width=$width -G NumCtx=$contexts -G Entries=$entries --top sj_rec_wbuf \
-      $root/rtl/sj_pkg.sv $root/rtl/common/sj_ram_1r1w.sv $root/rtl/common/sj_rec_wbuf.sv
-    hierarchy -top sj_rec_wbuf; proc; flatten; memory -nomap; opt_clean
-    rename sj_rec_wbuf gate; design -stash gate
+    $(read_wbuf "$out/wbuf_base" gold "$params")
+    $(read_wbuf "$root" gate "$params")
     design -copy-from gold -as gold gold; design -copy-from gate -as gate gate
     memory_map; async2sync; opt_clean
     equiv_make gold gate equiv; hierarchy -top equiv
     equiv_simple -seq 2; equiv_induct; equiv_status -assert" > /dev/null 2>&1
-  if [ $? -eq 0 ] && grep -q ' 0 are unproven' "$log"; then
-    echo "PASS sj_rec_wbuf Width=$width NumCtx=$contexts Entries=$entries $(grep -o '[0-9]* are proven' "$log")"
-  else
-    echo "FAIL sj_rec_wbuf Width=$width NumCtx=$contexts Entries=$entries, see $log"
-    failed=1
-  fi
+  verdict $? "sj_rec_wbuf Width=$width NumCtx=$contexts Entries=$entries" "$log"
 done
 exit $failed
