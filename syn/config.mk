@@ -140,9 +140,12 @@ SJ_SETUP_MARGIN_sj_tweak_gen_small = 30
 
 # The large context unit's intake reduction (unit_last_q, below_low_cmp_q)
 # came out of global routing with 4.6 ps of setup, so its repair aims for
-# 20 ps. It gets no hold margin, because a 15 ps margin lengthened the hold
-# chain on rst_n until its recovery checks failed by 29 ps.
+# 20 ps. Routing took 11.9 ps of hold from a plan record RAM's write data,
+# which hold repair had left at 0.0 ps, so it gets a 15 ps hold margin. (An
+# earlier netlist failed rst_n recovery by 29 ps with that margin; on the
+# present one recovery had 758.7 ps to spare without it.)
 SJ_SETUP_MARGIN_sj_ctx_large = 20
+SJ_HOLD_MARGIN_sj_ctx_large = 15
 
 # The large context unit's clock tree step placed a leaf buffer of its record
 # RAMs' clock pins between macros, beyond the default reach of a free site

@@ -196,13 +196,13 @@ module sj_ctx_intake
     end
   end
 
-  // Copy and lookup. The resolver registers the entry of desc_q.ns at the
-  // end of IntakeLook, and we register it again in IntakeEntry before any
-  // compare, because a compare straight from the port ran its carry chain
-  // in the entry's arrival cycle. Every check of a descriptor uses that one
-  // sample of its entry.
+  // Copy and lookup. We copy the descriptor port in every idle cycle, so the
+  // copy's enable comes from the state flop alone (desc_valid fanning out to
+  // it cost setup at layout). The resolver registers the entry of desc_q.ns
+  // at the end of IntakeLook, and we register it again in IntakeEntry before
+  // any compare. Every check of a descriptor uses that one entry sample.
   always_ff @(posedge clk) begin
-    if (state_q == IntakeIdle && desc_valid) begin
+    if (state_q == IntakeIdle) begin
       desc_q <= desc;
     end
     if (state_q == IntakeEntry) begin
