@@ -164,24 +164,31 @@ $(BUILD)/top_%_public/Vtb: FORCE
 	  -f rtl/sj_$*.f -f dv/top/files.f $(wildcard rtl/chk/*.sv) $(wildcard $(CURDIR)/dv/top/*.cpp) \
 	  $(wildcard $(CURDIR)/dv/top/public/*.cpp) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-# Top-level test of the small build's synthesized netlist in Icarus, from unknown state. The same
-# testbench runs on the RTL in Verilator first, and the expected data comes from OpenSSL.
-GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
+# Top-level test of a build's synthesized netlist (GATE_BUILD, small unless set) in Icarus, from
+# unknown state. The same testbench runs on the RTL in Verilator first, and the expected data comes
+# from OpenSSL.
+GATE_BUILD ?= small
+GATE_NETLIST ?= $(BUILD)/synth/$(GATE_BUILD)/netlist.v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_PARAMS_small = Lanes=1 NumSlots=32 NumCtx=64 NumNs=8
+GATE_PARAMS_large = Lanes=2 NumSlots=256 NumCtx=256 NumNs=32
+GATE_DIR = $(BUILD)/gate/$(GATE_BUILD)
 .PHONY: gate
 gate:
-	@mkdir -p $(BUILD)/gate/rtl
-	g++ -std=c++17 -O1 -Idv/model -o $(BUILD)/gate/vectors syn/tb/sj_top_gate_vectors.cpp -lcrypto
-	$(BUILD)/gate/vectors $(BUILD)/gate/vectors.hex
+	@mkdir -p $(GATE_DIR)/rtl
+	g++ -std=c++17 -O1 -Idv/model -o $(GATE_DIR)/vectors syn/tb/sj_top_gate_vectors.cpp -lcrypto
+	$(GATE_DIR)/vectors $(GATE_DIR)/vectors.hex
 	$(VERILATOR) --binary --timing -j $(JOBS) -Wno-fatal --timescale 1ns/10ps \
-	  -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)" -Mdir $(BUILD)/gate/rtl -o Vtb \
+	  $(addprefix -G,$(GATE_PARAMS_$(GATE_BUILD))) \
+	  -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)" -Mdir $(GATE_DIR)/rtl -o Vtb \
 	  --top-module sj_top_gate_tb -f rtl/sj_files.f syn/tb/sj_top_gate_tb.sv \
-	  > $(BUILD)/gate/rtl/build.log 2>&1 || (tail -40 $(BUILD)/gate/rtl/build.log; exit 1)
-	$(BUILD)/gate/rtl/Vtb +vectors=$(BUILD)/gate/vectors.hex > $(BUILD)/gate/rtl.log 2>&1; \
-	  grep -E '^(PASS|FAIL)' $(BUILD)/gate/rtl.log; grep -q '^PASS' $(BUILD)/gate/rtl.log
+	  > $(GATE_DIR)/rtl/build.log 2>&1 || (tail -40 $(GATE_DIR)/rtl/build.log; exit 1)
+	$(GATE_DIR)/rtl/Vtb +vectors=$(GATE_DIR)/vectors.hex > $(GATE_DIR)/rtl.log 2>&1; \
+	  grep -E '^(PASS|FAIL)' $(GATE_DIR)/rtl.log; grep -q '^PASS' $(GATE_DIR)/rtl.log
 	@[ -f $(GATE_NETLIST) ] || (echo "gate: no netlist $(GATE_NETLIST), run make synth"; exit 1)
-	iverilog -g2012 -o $(BUILD)/gate/netlist.vvp -s sj_top_gate_tb rtl/sj_pkg.sv \
+	iverilog -g2012 -o $(GATE_DIR)/netlist.vvp -s sj_top_gate_tb -P sj_top_gate_tb.Netlist=1 \
+	  $(addprefix -P sj_top_gate_tb.,$(filter Lanes=%,$(GATE_PARAMS_$(GATE_BUILD)))) rtl/sj_pkg.sv \
 	  syn/tb/sj_top_gate_tb.sv $(GATE_NETLIST) $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v \
-	  syn/models/*.sv > $(BUILD)/gate/netlist.log 2>&1 || (tail -20 $(BUILD)/gate/netlist.log; exit 1)
-	vvp -n $(BUILD)/gate/netlist.vvp +vectors=$(BUILD)/gate/vectors.hex >> $(BUILD)/gate/netlist.log 2>&1; \
-	  grep -E '^(PASS|FAIL)' $(BUILD)/gate/netlist.log; grep -q '^PASS' $(BUILD)/gate/netlist.log
+	  syn/models/*.sv > $(GATE_DIR)/netlist.log 2>&1 || (tail -20 $(GATE_DIR)/netlist.log; exit 1)
+	vvp -n $(GATE_DIR)/netlist.vvp +vectors=$(GATE_DIR)/vectors.hex >> $(GATE_DIR)/netlist.log 2>&1; \
+	  grep -E '^(PASS|FAIL)' $(GATE_DIR)/netlist.log; grep -q '^PASS' $(GATE_DIR)/netlist.log

@@ -454,7 +454,8 @@ The states run as follows, with cycle 0 the first cycle of ``desc_valid``.
      - Work
    * - ``IntakeIdle``
      - 0
-     - copies the descriptor into ``desc_q``
+     - copies the descriptor port into ``desc_q`` in every idle cycle, so the
+       copy's enable is the state alone and cycle 0 leaves the descriptor there
    * - ``IntakeLook``
      - 1
      - shows the namespace to the resolver, forms ``bytes - 1``

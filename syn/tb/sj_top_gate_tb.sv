@@ -1,13 +1,18 @@
-// Top-level test of the small build's netlist (Icarus) or RTL (Verilator).
+// Top-level test of a build's netlist (Icarus) or RTL (Verilator).
 // The design starts from unknown state with unknown data inputs, and every
 // control output must be known from the second cycle of reset on. We then
 // unwrap one XTS-AES-128 key into slot 0 and send one chunk each way, and
 // compare the egress with the OpenSSL values of sj_top_gate_vectors.cpp.
 `timescale 1ns / 10ps
-module sj_top_gate_tb;
+module sj_top_gate_tb
   import sj_pkg::*;
-
-  localparam int Lanes = 1;
+#(
+    parameter int Lanes    = 1,
+    parameter int NumSlots = 32,
+    parameter int NumCtx   = 64,
+    parameter int NumNs    = 8,
+    parameter bit Netlist  = 1'b0
+);
   localparam int BeatW = Lanes * BlockW;
   localparam int BeatBytes = BeatW / 8;
   localparam int ResetCycles = 4;
@@ -116,60 +121,121 @@ module sj_top_gate_tb;
   logic rot_kek_valid = 1'b0;
   logic irq;
 
-  // The RTL's parameter defaults are the small build
-  sj_top u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .enc_in_tvalid       (enc_in_tvalid),
-      .enc_in_tready       (enc_in_tready),
-      .enc_in_tdata        (enc_in_tdata),
-      .enc_in_tlast        (enc_in_tlast),
-      .enc_in_tuser_ctx    (enc_in_tuser_ctx),
-      .enc_in_tuser_bytes  (enc_in_tuser_bytes),
-      .enc_out_tvalid      (enc_out_tvalid),
-      .enc_out_tready      (enc_out_tready),
-      .enc_out_tdata       (enc_out_tdata),
-      .enc_out_tlast       (enc_out_tlast),
-      .enc_out_tuser_ctx   (enc_out_tuser_ctx),
-      .enc_out_tuser_bytes (enc_out_tuser_bytes),
-      .enc_out_tuser_error (enc_out_tuser_error),
-      .enc_out_tuser_io_end(enc_out_tuser_io_end),
-      .dec_in_tvalid       (dec_in_tvalid),
-      .dec_in_tready       (dec_in_tready),
-      .dec_in_tdata        (dec_in_tdata),
-      .dec_in_tlast        (dec_in_tlast),
-      .dec_in_tuser_ctx    (dec_in_tuser_ctx),
-      .dec_in_tuser_bytes  (dec_in_tuser_bytes),
-      .dec_out_tvalid      (dec_out_tvalid),
-      .dec_out_tready      (dec_out_tready),
-      .dec_out_tdata       (dec_out_tdata),
-      .dec_out_tlast       (dec_out_tlast),
-      .dec_out_tuser_ctx   (dec_out_tuser_ctx),
-      .dec_out_tuser_bytes (dec_out_tuser_bytes),
-      .dec_out_tuser_error (dec_out_tuser_error),
-      .dec_out_tuser_io_end(dec_out_tuser_io_end),
-      .desc_valid          (desc_valid),
-      .desc_ready          (desc_ready),
-      .desc_ctx            (desc_ctx),
-      .desc_ns             (desc_ns),
-      .desc_dir            (desc_dir),
-      .desc_unit           (desc_unit),
-      .desc_block          (desc_block),
-      .desc_bytes          (desc_bytes),
-      .psel                (psel),
-      .penable             (penable),
-      .pwrite              (pwrite),
-      .paddr               (paddr),
-      .pwdata              (pwdata),
-      .pstrb               (pstrb),
-      .pprot               (pprot),
-      .prdata              (prdata),
-      .pready              (pready),
-      .pslverr             (pslverr),
-      .rot_kek             (rot_kek),
-      .rot_kek_valid       (rot_kek_valid),
-      .irq                 (irq)
-  );
+  // A netlist has its build's parameters fixed by synthesis
+  if (Netlist) begin : g_netlist
+    sj_top u_dut (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .enc_in_tvalid       (enc_in_tvalid),
+        .enc_in_tready       (enc_in_tready),
+        .enc_in_tdata        (enc_in_tdata),
+        .enc_in_tlast        (enc_in_tlast),
+        .enc_in_tuser_ctx    (enc_in_tuser_ctx),
+        .enc_in_tuser_bytes  (enc_in_tuser_bytes),
+        .enc_out_tvalid      (enc_out_tvalid),
+        .enc_out_tready      (enc_out_tready),
+        .enc_out_tdata       (enc_out_tdata),
+        .enc_out_tlast       (enc_out_tlast),
+        .enc_out_tuser_ctx   (enc_out_tuser_ctx),
+        .enc_out_tuser_bytes (enc_out_tuser_bytes),
+        .enc_out_tuser_error (enc_out_tuser_error),
+        .enc_out_tuser_io_end(enc_out_tuser_io_end),
+        .dec_in_tvalid       (dec_in_tvalid),
+        .dec_in_tready       (dec_in_tready),
+        .dec_in_tdata        (dec_in_tdata),
+        .dec_in_tlast        (dec_in_tlast),
+        .dec_in_tuser_ctx    (dec_in_tuser_ctx),
+        .dec_in_tuser_bytes  (dec_in_tuser_bytes),
+        .dec_out_tvalid      (dec_out_tvalid),
+        .dec_out_tready      (dec_out_tready),
+        .dec_out_tdata       (dec_out_tdata),
+        .dec_out_tlast       (dec_out_tlast),
+        .dec_out_tuser_ctx   (dec_out_tuser_ctx),
+        .dec_out_tuser_bytes (dec_out_tuser_bytes),
+        .dec_out_tuser_error (dec_out_tuser_error),
+        .dec_out_tuser_io_end(dec_out_tuser_io_end),
+        .desc_valid          (desc_valid),
+        .desc_ready          (desc_ready),
+        .desc_ctx            (desc_ctx),
+        .desc_ns             (desc_ns),
+        .desc_dir            (desc_dir),
+        .desc_unit           (desc_unit),
+        .desc_block          (desc_block),
+        .desc_bytes          (desc_bytes),
+        .psel                (psel),
+        .penable             (penable),
+        .pwrite              (pwrite),
+        .paddr               (paddr),
+        .pwdata              (pwdata),
+        .pstrb               (pstrb),
+        .pprot               (pprot),
+        .prdata              (prdata),
+        .pready              (pready),
+        .pslverr             (pslverr),
+        .rot_kek             (rot_kek),
+        .rot_kek_valid       (rot_kek_valid),
+        .irq                 (irq)
+    );
+  end else begin : g_rtl
+    sj_top #(
+        .Lanes   (Lanes),
+        .NumSlots(NumSlots),
+        .NumCtx  (NumCtx),
+        .NumNs   (NumNs)
+    ) u_dut (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .enc_in_tvalid       (enc_in_tvalid),
+        .enc_in_tready       (enc_in_tready),
+        .enc_in_tdata        (enc_in_tdata),
+        .enc_in_tlast        (enc_in_tlast),
+        .enc_in_tuser_ctx    (enc_in_tuser_ctx),
+        .enc_in_tuser_bytes  (enc_in_tuser_bytes),
+        .enc_out_tvalid      (enc_out_tvalid),
+        .enc_out_tready      (enc_out_tready),
+        .enc_out_tdata       (enc_out_tdata),
+        .enc_out_tlast       (enc_out_tlast),
+        .enc_out_tuser_ctx   (enc_out_tuser_ctx),
+        .enc_out_tuser_bytes (enc_out_tuser_bytes),
+        .enc_out_tuser_error (enc_out_tuser_error),
+        .enc_out_tuser_io_end(enc_out_tuser_io_end),
+        .dec_in_tvalid       (dec_in_tvalid),
+        .dec_in_tready       (dec_in_tready),
+        .dec_in_tdata        (dec_in_tdata),
+        .dec_in_tlast        (dec_in_tlast),
+        .dec_in_tuser_ctx    (dec_in_tuser_ctx),
+        .dec_in_tuser_bytes  (dec_in_tuser_bytes),
+        .dec_out_tvalid      (dec_out_tvalid),
+        .dec_out_tready      (dec_out_tready),
+        .dec_out_tdata       (dec_out_tdata),
+        .dec_out_tlast       (dec_out_tlast),
+        .dec_out_tuser_ctx   (dec_out_tuser_ctx),
+        .dec_out_tuser_bytes (dec_out_tuser_bytes),
+        .dec_out_tuser_error (dec_out_tuser_error),
+        .dec_out_tuser_io_end(dec_out_tuser_io_end),
+        .desc_valid          (desc_valid),
+        .desc_ready          (desc_ready),
+        .desc_ctx            (desc_ctx),
+        .desc_ns             (desc_ns),
+        .desc_dir            (desc_dir),
+        .desc_unit           (desc_unit),
+        .desc_block          (desc_block),
+        .desc_bytes          (desc_bytes),
+        .psel                (psel),
+        .penable             (penable),
+        .pwrite              (pwrite),
+        .paddr               (paddr),
+        .pwdata              (pwdata),
+        .pstrb               (pstrb),
+        .pprot               (pprot),
+        .prdata              (prdata),
+        .pready              (pready),
+        .pslverr             (pslverr),
+        .rot_kek             (rot_kek),
+        .rot_kek_valid       (rot_kek_valid),
+        .irq                 (irq)
+    );
+  end
 
   always #1 clk = !clk;
 
