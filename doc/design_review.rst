@@ -287,9 +287,11 @@ exist yet says so.
        any compare, at the same cycle as before, so every command that
        meets a descriptor keeps its outcome. A descriptor takes one cycle
        more (``desc_ready`` five cycles after ``desc_valid`` at the
-       earliest, 39 for a unit size that is not a multiple of 16).
+       earliest, 39 for a unit size that is not a multiple of 16). The
+       routed large unit then missed setup on ``desc_valid`` into the
+       descriptor copy's enable, so intake now copies the port in every
+       idle cycle, and the unit repairs hold to a 15 ps margin.
      - ``unit-ctx`` (the racing free and the five and 39 cycle minimum),
        formal job ``intake``, ``top-small-first_cycle_after_reset``,
        ``top-small-desc_meets_command``, ``top-small-recommit_in_flight``,
-       ``make pnr`` (``sj_ctx@small`` passes, ``sj_ctx@large`` misses setup
-       and hold on other paths, see the known issues)
+       ``make pnr`` (``sj_ctx@small`` and ``sj_ctx@large`` pass)

@@ -138,8 +138,8 @@ and from a flop or macro.
 
 Both builds of the present RTL meet 1739 ps with every path, port paths
 included, and leave no memory over 4,096 bits. The two runs went one after
-the other in one ``make synth`` (67 minutes, at most 3.4 GB), with layouts
-running beside them.
+the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with layouts
+and other jobs running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -158,19 +158,19 @@ running beside them.
      - ``dec_in_tuser_bytes`` into the decrypt ingress, 13 levels
      - +482 (tweak generator flop into round 1 of the encrypt lane, 25 levels)
      - 0
-     - 528,331
-     - 82,889
+     - 528,336
+     - 82,877
      - 51
-     - 17 min
+     - 40 min
    * - large
-     - +206
-     - ``enc_in_tuser_bytes`` into the encrypt ingress, 13 levels
+     - +188
+     - ``enc_in_tuser_bytes`` into the encrypt ingress, 14 levels
      - +322 (key manager flop to a key RAM's write address, 11 levels)
      - 0
-     - 1,148,499
-     - 176,004
+     - 1,148,153
+     - 175,957
      - 97
-     - 45 min
+     - 51 min
 
 The small run's netlist is the one of the netlist test below. The next
 table gives each kept instance of the same runs with its own cells (without
@@ -239,12 +239,12 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +858
      - +858
    * - ``g_dir[0].u_seq``
-     - 53,717 and 6 macros
-     - +700
-     - +700
-     - 29,152 and 3 macros
-     - +787
-     - +787
+     - 53,372 and 6 macros
+     - +667
+     - +667
+     - 29,160 and 3 macros
+     - +794
+     - +794
    * - ``u_keymgr``
      - 42,938
      - +427
@@ -261,15 +261,15 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +971
    * - ``u_regs``
      - 31,883
-     - +1040
+     - +1054
      - +453
      - 11,938
      - +1115
      - +557
    * - ``u_ctx``
-     - 28,842 and 16 macros
-     - +548
-     - +548
+     - 29,750 and 16 macros
+     - +511
+     - +511
      - 25,434 and 8 macros
      - +579
      - +579
@@ -281,12 +281,12 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +798
      - +222
    * - ``g_dir[0].u_ingress``
-     - 18,834 and 9 macros
-     - +673
-     - +206
-     - 11,520 and 5 macros
-     - +908
-     - +239
+     - 18,196 and 9 macros
+     - +674
+     - +188
+     - 11,524 and 5 macros
+     - +834
+     - +237
    * - ``u_keymgr.u_unwrap``
      - 17,202
      - +624
@@ -301,13 +301,6 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - 11,808
      - +1136
      - +1136
-   * - ``g_dir[0].u_egress.u_buf``
-     - 11,484 and 6 macros
-     - +756
-     - +756
-     - 3,313 and 3 macros
-     - +1034
-     - +1034
    * - ``g_dir[1].u_egress.u_buf``
      - 11,484 and 6 macros
      - +756
@@ -315,14 +308,21 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - 3,313 and 3 macros
      - +1034
      - +1034
-   * - ``u_keymgr.u_port_enc``
+   * - ``g_dir[0].u_egress.u_buf``
+     - 11,484 and 6 macros
+     - +756
+     - +756
+     - 3,313 and 3 macros
+     - +1034
+     - +1034
+   * - ``u_keymgr.u_port_twk``
      - 10,611 and 8 macros
      - +322
      - +322
      - 1,679 and 4 macros
      - +810
      - +810
-   * - ``u_keymgr.u_port_twk``
+   * - ``u_keymgr.u_port_enc``
      - 10,611 and 8 macros
      - +322
      - +322
@@ -337,12 +337,12 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +810
      - +810
    * - ``u_ctx.u_intake``
-     - 9,013
-     - +617
-     - +509
-     - 5,623
+     - 8,742
+     - +612
+     - +499
+     - 5,616
      - +629
-     - +536
+     - +571
    * - ``g_dir[1].u_egress.u_pack``
      - 7,816
      - +830
@@ -404,8 +404,8 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +576
      - +576
      - 886
-     - +579
-     - +579
+     - +582
+     - +582
 
 The paths that failed in an early run of the whole design, and their fixes
 in the RTL:
@@ -706,22 +706,22 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (a)
    * - ``sj_ingress@small``
-     - 14,598 and 5 macros
-     - 2,962
-     - 129.2
-     - 57.2
-     - 286.4
-     - 7.5
+     - 14,601 and 5 macros
+     - 2,959
+     - 48.8
+     - 41.1
+     - 251.9
+     - 9.7
      - 0
      - 0
      - pass (b)
    * - ``sj_ingress@large``
-     - 23,545 and 9 macros
-     - 5,132
-     - 74.8
-     - 74.2
-     - 313.9
-     - 11.3
+     - 24,037 and 9 macros
+     - 5,152
+     - 94.3
+     - 74.7
+     - 274.9
+     - 16.3
      - 0
      - 0
      - pass (b)
@@ -756,12 +756,12 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (d)
    * - ``sj_ctx@small``
-     - 33,900 and 8 macros
-     - 6,332
-     - 139.1
-     - 72.3
-     - 546.4
-     - 7.5
+     - 34,631 and 8 macros
+     - 6,398
+     - 63.2
+     - 75.7
+     - 570.8
+     - 22.0
      - 0
      - 0
      - pass (f)
@@ -796,15 +796,15 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (g)
    * - ``sj_ctx@large``
-     - 44,737 and 16 macros
-     - 10,001
-     - -9.0
-     - 69.5
-     - 470.7
-     - -11.9
+     - 44,879 and 16 macros
+     - 10,000
+     - 43.1
+     - 75.6
+     - 516.9
+     - 20.2
      - 0
      - 0
-     - fail (h)
+     - pass (h)
 
 (a) Laid out again on the present RTL, in which the S-boxes share their
 inverter (``sj_aes_field_inv``) and both lanes share the key schedule step
@@ -826,6 +826,19 @@ on the carry RAM's write port, with 7.5 ps on its write data (small) and
 11.3 ps on its write enable (large). The hold buffers cost the large build setup
 slack (+74.8 ps at WC, against +145.9 ps without them). Both netlists pass
 the gate-level reset check.
+
+Those runs were on a record buffer (``sj_rec_wbuf``) that has since been
+regrouped, so the small build was laid out again on the present RTL with the
+same settings. The clock tree step inserted 2,193 hold buffers, and the route
+passed sign-off with the figures in the table. The worst setup path at WC is
+now the output ``ing_ctx_seg_ready`` against its half-cycle budget (+48.8
+ps, +129.2 ps before), and the worst hold at BC is on the chunk buffer RAM's
+write address (+9.7 ps). The detailed route took 35 minutes on three cores
+and peaked at 5.4 GB. The large build followed with 4,591 hold buffers, its
+worst setup path at WC on the output ``ing_ctx_hdr`` (+94.3 ps) and its
+worst hold at BC on the carry RAM's write data (+16.3 ps), in a detailed
+route of 45 minutes that peaked at 8.6 GB. Both netlists pass the
+gate-level reset check.
 
 (c) Both directions of the sequencer plan their key read and lane request
 a cycle ahead and send them from flops. Without a margin, the decrypt
@@ -886,9 +899,14 @@ buffers (2,864 before) and met it, and after global routing setup has
 That run was on the RTL before the planner's late record hit select (see
 (h)). On that RTL, with the same settings, the unit passed sign-off with
 +32.9 ps of setup at WC. With intake's registered entry (DR24) it was laid
-out again and passed with the figures in the table (3,863 hold buffers, a
-detailed route of 46 minutes on three cores that peaked at 11.1 GB), and
-its netlist passes the gate-level reset check.
+out again and passed with +139.1 ps of setup at WC and +7.5 ps of hold at
+BC (3,863 hold buffers, a detailed route of 46 minutes on three cores that
+peaked at 11.1 GB). With the descriptor copied in every idle cycle of
+intake (see (h)) it passed again, with the figures in the table: 4,578 hold
+buffers, the worst setup path at WC into a planner's held-block register
+(``rec_hold_q``) and the worst hold at BC on a planner record RAM's write
+data. That detailed route took 72 minutes on three cores beside other jobs
+and peaked at 11.2 GB, and the netlist passes the gate-level reset check.
 
 (g) The large egress unit was laid out with the settings above. The whole
 run took 79 minutes on three cores, 55 of them in the detailed route, which
@@ -937,26 +955,34 @@ setup slack would not pass.
 Intake now registers the entry in a state of its own before any compare
 (DR24). On that RTL, with the same settings, the clock tree step inserted
 6,746 hold buffers and left +81.8 ps of setup, and the third attempt was
-routed. It fails sign-off with the figures in the table. Setup misses by
-9.0 ps at WC on the path from ``desc_valid`` to the enable of the
-descriptor copy ``u_intake.desc_q``, which passes six hold buffers on the
-input and then fans out to about 160 bits, followed by more hold buffers
-on the data. Hold misses by 11.9 ps at BC on the write data of a planner
-record RAM (``u_plan_rec``), where the unit has no hold margin. The
-recovery checks on ``rst_n`` now pass with +758.7 ps, so the hold margin
-that broke them in the second attempt may fit now. The netlist passes the
+routed. It failed sign-off (44,737 cells, setup -9.0 ps at WC, hold -11.9
+ps at BC). Setup missed by 9.0 ps at WC on the path from ``desc_valid`` to
+the enable of the descriptor copy ``u_intake.desc_q``, which passes six
+hold buffers on the input and then fans out to about 160 bits, followed by
+more hold buffers on the data. Hold missed by 11.9 ps at BC on the write data of a planner
+record RAM (``u_plan_rec``), where the unit had no hold margin. The
+recovery checks on ``rst_n`` passed with +758.7 ps, so the hold margin
+that broke them in the second attempt could fit. The netlist passes the
 gate-level reset check. The detailed route took 56 minutes on three cores
 and peaked at 15.7 GB, after a first try was ended by the out-of-memory
-killer. Two fixes are left for the next attempt: intake should copy the
-descriptor in every cycle of its idle state, so that the copy's enable
-comes from the state alone, and the unit should get a hold margin.
+killer.
+
+Intake now copies the descriptor port in every cycle of its idle state, so
+the copy's enable comes from the state flop alone, and the unit repairs
+hold to a 15 ps margin. In this fourth attempt the clock tree step inserted
+6,600 hold buffers, and the route passed sign-off with the figures in the
+table. The worst setup path at WC is now the first-tweak request register
+(``u_intake.ctx_twk_req``), the worst hold at BC has 20.2 ps, and the
+recovery checks on ``rst_n`` pass with +815.6 ps. The detailed route took
+87 minutes on three cores, slowed by other jobs on the machine, and peaked
+at 17.1 GB. The netlist passes the gate-level reset check.
 
 The figures after global routing come from the flow's own estimate of the
-wires. A detailed route needed 4 to 16 GB (an AES round 3.9 GB, ingress
+wires. A detailed route needed 4 to 17 GB (an AES round 3.9 GB, ingress
 5.2 GB small and 7.6 GB large, the large egress 8.5 GB, the decrypt
 sequencer and small context unit 10.8 GB, the encrypt sequencer 11.0 GB,
 the key manager 11.5 GB, the large register file 11.7 GB, the tweak
-generator 13.3 GB and the large context unit 15.7 GB), so we ran at most two at once beside the other work on the
+generator 13.3 GB and the large context unit 15.7 to 17.1 GB), so we ran at most two at once beside the other work on the
 machine, and each took from 15 minutes (a round) to 2 hours of wall time
 there.
 Routes were ended by the kernel's out-of-memory killer (the large
@@ -1151,13 +1177,17 @@ Every APB access must take exactly one wait state. The test fails on a
 changed byte of the wrapped key (load result 2), of the expected ciphertext
 or of the expected plaintext, which was tried on the RTL.
 
-The test passed on the RTL and on the small netlist of the ``make synth``
-run above (528,331 cells and 51 macros in its cell report), in the same
-number of cycles (``PASS sj_top_gate (1407 checks, 1151 cycles)``). The
-whole of ``make gate`` took 6 minutes and at most 5.4 GB, with layouts and
-synthesis running beside it. The large build's netlist was not run, because
-its Icarus compile would not fit in memory beside the layouts. The table gives the figures of an
-earlier run on an older netlist, which show where the time and memory go.
+The testbench takes the build's parameters, and ``GATE_BUILD=large`` runs
+the large build (two lanes, 256-bit beats, so each 32-byte chunk is one
+beat). The test passed on the RTL and on the netlists of the ``make synth``
+run above, in the same number of cycles on each: ``PASS sj_top_gate (1407
+checks, 1151 cycles)`` on the small build (528,336 cells and 51 macros) and
+``PASS sj_top_gate (1681 checks, 1373 cycles)`` on the large build
+(1,148,153 cells and 97 macros). The small run of ``make gate`` took 8
+minutes. The large one took 13.5 minutes and at most 11.8 GB (the Icarus
+compile took 2 minutes, the netlist simulation 8), with a layout running
+beside it. The table gives the figures of an earlier small run on an older
+netlist, which show where the time and memory go.
 
 .. list-table::
    :header-rows: 1
@@ -1203,16 +1233,18 @@ What was not run
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
 * ``make pnr`` has not run its whole default list on one version of the
-  RTL. The small ``sj_egress``, ``sj_scope``, ``sj_regs``,
-  ``sj_tweak_jump``, ``sj_tweak_gen`` and ``sj_keymgr`` and the large
-  ``sj_egress`` and ``sj_regs`` ran on earlier commits, on which their
-  sources and their flow settings are the same as now. The ingress unit of
-  both builds ran on a record buffer (``sj_rec_wbuf``) that has since been
-  regrouped. ``make equiv`` proves it equivalent, but the flow's netlist
-  follows the RTL's structure, so their figures on the present RTL are not
-  known, and they were not laid out again for lack of time.
-  The large ``sj_ctx`` fails sign-off.
+  RTL. Both builds of ``sj_ctx`` and ``sj_ingress`` ran on the present RTL.
+  The small ``sj_cts`` and rounds 1, 2 and 14 of both lanes ran on the
+  RTL just before the sequencer's stage 1 moved into ``sj_seq_unit``, and
+  the small ``sj_egress``, ``sj_scope``, ``sj_regs``, ``sj_tweak_jump``,
+  ``sj_tweak_gen`` and ``sj_keymgr`` and the large ``sj_egress`` and
+  ``sj_regs`` on earlier commits, on all of which their sources and flow
+  settings are the same as now. Both directions of the small sequencer ran
+  before that move. ``make equiv`` proves the two equivalent, but the
+  flow's netlist follows the RTL's structure, so their figures on the
+  present RTL are not known, and they were not laid out again for lack of
+  time and memory.
 * The netlist test covers one XTS-AES-128 chunk each way. Stealing,
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
-  nor was the large build's netlist, and no run used SDF timing.
+  and no run used SDF timing.
 * Hold is checked only in layout, because ``make synth`` has ideal clocks.

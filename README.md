@@ -66,8 +66,8 @@ chip.
 
 | build | entries laid out | cells | macros | area (um2) |
 |---|---|---|---|---|
-| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 276,996 | 40 | 45,413 |
-| large | 4: `sj_ingress`, `sj_egress`, `sj_ctx` (fails sign-off), `sj_regs` | 128,335 | 31 | 23,617 |
+| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 277,730 | 40 | 45,476 |
+| large | 4: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs` | 128,969 | 31 | 23,636 |
 | both | 6: rounds 1, 2 and 14 of the encrypt and the decrypt lane | 75,113 | none | 9,253 |
 
 ## Features
@@ -111,17 +111,21 @@ default formal task, `make pnr` for its whole default list (the 21 entries
 of `PNR_UNITS`) and `make synth` to pass on the same commit of main, with
 every feature of the requirements and no known data corruption or hang.
 Every feature is built and no known issue below is data corruption or a
-hang. `make ci` passes on commit 8bcbd15, `make synth` and `make gate`
-(small netlist) pass on the same RTL, and 18 of the 21 layout entries pass
-sign-off, 10 of them on runs of this RTL. What stands in the way:
+hang. The RTL of commit 03f475d is the release candidate (later commits
+change only the netlist test's testbench, the `make gate` target, documents
+and this README). On it `.ci/run` passes on a clean clone of commit
+33aedc3, `make synth` passes on both builds, `make gate` passes on the
+small and the large netlist, and all 21 layout entries pass sign-off, 19 of
+them on runs whose sources are those of this RTL. What stands in the way:
 
-- The large `sj_ctx` misses sign-off after routing (third attempt): setup
-  by 9.0 ps at WC and hold by 11.9 ps at BC (see the known issues).
-- The small and large `sj_ingress` ran on a record buffer that has since
-  been regrouped. `make equiv` proves it equivalent, but the flow's netlist
-  follows the RTL's structure, so they need a layout on this RTL.
-- `make gate` has not run the large build's netlist, whose Icarus compile
-  does not fit in memory beside two layouts.
+- Both directions of the small `sj_xts_seq` were laid out on the RTL just
+  before the sequencer's stage 1 moved into `sj_seq_unit`. `make equiv`
+  proves the two equivalent, but equivalence does not carry layout figures
+  over, because the flow synthesizes without ABC and its netlist follows the
+  RTL's structure. Each needs about an hour and 11 GB, which did not fit
+  beside this release's other runs.
+- `.ci/run` took 72.3 minutes on two cores beside layouts and other jobs,
+  over the one-hour target (see the known issues).
 
 Formal verification is part of the release as it stands. The planner proof,
 the repacker's tracked byte and the two-lane sequencer and egress proofs
@@ -130,9 +134,12 @@ issues list them.
 
 ## Measured results
 
-Every figure comes from commit 8bcbd15, or from runs of the same RTL
-(synthesis, the netlist test and the layouts, see the known issues for the
-layouts that ran on other commits).
+Every figure comes from the RTL of commit 03f475d: the tests, coverage,
+mutants and formal of `make ci`, synthesis, the netlist test and the
+layouts (see the known issues for the layouts that ran on other commits
+with the same sources, and for the sequencer). The large build's
+key-clearing scan was run by hand on commit 8bcbd15, whose RTL differs only
+in intake's descriptor copy.
 
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
@@ -141,16 +148,16 @@ layouts that ran on other commits).
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.01%, dec 49.22% | enc 33.17%, dec 32.77% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,331 cells, 82,889 um2, 51 macros | +206 ps, TNS 0, 1,148,499 cells, 176,004 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 667 of 670 lines (99.6%), 932 of 932 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | not run | `make gate` |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 18 of 21 pass: 10 on this RTL and 8 on earlier commits with the same sources (see the known issues). The large `sj_ctx` fails (setup -9.0 ps at WC, hold -11.9 ps at BC), and both `sj_ingress` entries ran on RTL regrouped since | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 60.3 minutes on two cores (`taskset -c 0,1`, with two layouts on the other six), formal included (24 minutes of it). This misses the one-hour target by 17 s | | `.ci/run` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 4 on this RTL (both builds of `sj_ctx` and `sj_ingress`), 15 on earlier commits with the same sources, and both directions of the small `sj_xts_seq` on the RTL before its stage 1 moved into `sj_seq_unit` (proved equivalent by `make equiv`, not laid out again, see the known issues) | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 72.3 minutes on two cores (`taskset -c 0,1`), with layouts, the netlist tests and other jobs on the other six cores, formal included (32 minutes of it). This misses the one-hour target. The same run took 60.3 minutes beside two layouts on the previous release candidate, and CI's own machine ran the last landing in 33 minutes | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -158,38 +165,29 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- The large `sj_ctx` fails sign-off after routing, in its third attempt:
-  setup misses by 9.0 ps at WC and hold by 11.9 ps at BC (`make pnr`). The
-  setup path runs from `desc_valid` through six hold buffers into the
-  enable of intake's descriptor copy, which fans out to about 160 bits, and
-  the hold miss is on the write data of a planner record RAM, where this
-  unit has no hold margin. The fixes are to copy the descriptor in every
-  cycle of intake's idle state, so that the copy's enable comes from the
-  state alone, and to give the unit a hold margin, which the reset recovery
-  checks (+758.7 ps) should now allow. The first two attempts ended global
-  routing with -5.6 ps (chunk header into the planner's record buffer, now
-  fixed) and +0.02 ps (intake's compare of the namespace entry input, now
-  registered first). Because of that register a descriptor takes one cycle
-  more, and `desc_ready` rises five cycles after `desc_valid` at the
-  earliest (39 cycles when the namespace's unit size is not a multiple of
-  16).
-- Of the 21 default layout entries, 11 ran on the RTL of commit 8bcbd15:
-  both directions of the small `sj_xts_seq`, both builds of `sj_ctx`, the
-  small `sj_cts` and rounds 1, 2 and 14 of both AES lanes. The sequencer ran
-  before its stage 1 moved into `sj_seq_unit`, which `make equiv` proves
-  equivalent at the four layout parameter sets. The small `sj_egress`,
-  `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr` and
-  the large `sj_egress` and `sj_regs` ran on earlier commits on which their
-  sources and flow settings are the same. Both `sj_ingress` entries ran on a
-  record buffer (`sj_rec_wbuf`) that has since been regrouped, and were not
-  laid out again for lack of time. `make equiv` proves that buffer
-  equivalent, but equivalence does not carry layout figures over, because
-  the flow synthesizes without ABC and its netlist follows the RTL's
-  structure (the rounds' figures moved when they were laid out again).
-  `doc/implementation.rst` lists every run with its figures.
-- `.ci/run` took 60.3 minutes on two cores, 17 s over the one-hour target,
-  with two layouts running on the other six cores. Formal took 24 minutes
-  of it (egress 7 minutes, the whole-block zeroize job 6).
+- Of the 21 default layout entries, 4 ran on the RTL of commit 03f475d:
+  both builds of `sj_ctx` and both builds of `sj_ingress`. The large `sj_ctx`
+  passed in its fourth attempt, after intake registers the namespace entry
+  before its compares and copies the descriptor in every idle cycle, and
+  with a 15 ps hold margin. Because of the entry register a descriptor
+  takes one cycle more than before, and `desc_ready` rises five cycles
+  after `desc_valid` at the earliest (39 cycles when the namespace's unit
+  size is not a multiple of 16). The small `sj_cts` and rounds 1, 2 and 14
+  of both AES lanes ran on commit 3b8c4bd, and the small `sj_egress`,
+  `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr`
+  and the large `sj_egress` and `sj_regs` on earlier commits, on all of
+  which their sources and flow settings are the same as now. Both
+  directions of the small `sj_xts_seq` ran on commit 3b8c4bd, before stage
+  1 moved into `sj_seq_unit`, which `make equiv` proves equivalent at the
+  four layout parameter sets. They were not laid out again on the split
+  RTL. `doc/implementation.rst` lists every run with its figures.
+- `.ci/run` took 72.3 minutes on two cores, over the one-hour target, with
+  layouts and other jobs running on the other six cores and at times
+  filling the memory. Formal took 32 minutes of it (egress 9 minutes, the
+  whole-block zeroize job 7). An earlier `.ci/run` on the same RTL failed
+  on two wall-clock time-outs of 600 s, in tests that take 3 and 17 s
+  alone, while the machine's memory was full. Both passed when run again,
+  and the run counted here passed whole.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
@@ -211,9 +209,9 @@ costs its direction about one cipher latency of idle slots.
   return of a tweak encryption to the generator. Their delay comes out of
   the half-cycle budgets of their neighbours, which the unit layouts do not
   see. `make synth` times them with the whole design.
-- The netlist test of `make gate` sends one XTS-AES-128 chunk each way on
-  the small build. Stealing, XTS-AES-256, zeroize, backpressure, errors and
-  the large build were not run on a netlist, and no run used SDF timing.
+- The netlist test of `make gate` sends one XTS-AES-128 chunk each way.
+  Stealing, XTS-AES-256, zeroize, backpressure and errors were not run on a
+  netlist, and no run used SDF timing. Both builds' netlists pass it.
 - The head select flop of each tweak generator queue has no reset, because
   the reset flop is too slow for its path to the ports. It loads in every
   cycle, also during reset, and the push that fills an empty queue sets it,
@@ -320,13 +318,13 @@ serves every file the change does not touch. `make
 test` runs the same tests on builds without coverage, `make soak` runs the
 random soak test on more seeds for longer, and `make formal` runs the
 SymbiYosys proofs in `formal/`. Outside CI, `make synth` synthesizes and
-times both builds, `make gate` runs the small build's synthesized netlist
+times both builds, `make gate` runs a build's synthesized netlist (`GATE_BUILD`, small unless set)
 through a reset from unknown state and a short top-level test in Icarus,
 and `make pnr` lays out the units, all with the OpenROAD flow's ASAP7
 platform in `FLOW_HOME`.
 
 The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
-yices and bitwuzla, and OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
+yices and bitwuzla, Verible (`verible-verilog-format`), and OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
 (with `ccache`) and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
 Verilator's `_Slow` files (constructors and initial values) are compiled at
 -O0 and the rest at -O1 (`COPT`), which roughly halves a top-level build
