@@ -138,8 +138,8 @@ and from a flop or macro.
 
 Both builds of the present RTL meet 1739 ps with every path, port paths
 included, and leave no memory over 4,096 bits. The two runs went one after
-the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with layouts
-and other jobs running beside them.
+the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with
+layouts and other jobs running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -959,8 +959,9 @@ routed. It failed sign-off (44,737 cells, setup -9.0 ps at WC, hold -11.9
 ps at BC). Setup missed by 9.0 ps at WC on the path from ``desc_valid`` to
 the enable of the descriptor copy ``u_intake.desc_q``, which passes six
 hold buffers on the input and then fans out to about 160 bits, followed by
-more hold buffers on the data. Hold missed by 11.9 ps at BC on the write data of a planner
-record RAM (``u_plan_rec``), where the unit had no hold margin. The
+more hold buffers on the data. Hold missed by 11.9 ps at BC on the write
+data of a planner record RAM (``u_plan_rec``), where the unit had no hold
+margin. The
 recovery checks on ``rst_n`` passed with +758.7 ps, so the hold margin
 that broke them in the second attempt could fit. The netlist passes the
 gate-level reset check. The detailed route took 56 minutes on three cores

@@ -318,13 +318,14 @@ serves every file the change does not touch. `make
 test` runs the same tests on builds without coverage, `make soak` runs the
 random soak test on more seeds for longer, and `make formal` runs the
 SymbiYosys proofs in `formal/`. Outside CI, `make synth` synthesizes and
-times both builds, `make gate` runs a build's synthesized netlist (`GATE_BUILD`, small unless set)
-through a reset from unknown state and a short top-level test in Icarus,
-and `make pnr` lays out the units, all with the OpenROAD flow's ASAP7
-platform in `FLOW_HOME`.
+times both builds, `make gate` runs a build's synthesized netlist
+(`GATE_BUILD`, small unless set) through a reset from unknown state and a
+short top-level test in Icarus, and `make pnr` lays out the units, all with
+the OpenROAD flow's ASAP7 platform in `FLOW_HOME`.
 
 The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
-yices and bitwuzla, Verible (`verible-verilog-format`), and OpenSSL's libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
+yices and bitwuzla, Verible (`verible-verilog-format`), and OpenSSL's
+libcrypto (`libssl-dev`). `.ci/run` installs the Debian packages
 (with `ccache`) and calls `make ci`. Builds, tests and mutants run `nproc` at a time.
 Verilator's `_Slow` files (constructors and initial values) are compiled at
 -O0 and the rest at -O1 (`COPT`), which roughly halves a top-level build
