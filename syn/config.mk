@@ -106,7 +106,9 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # record write data, so it gets 20 ps. The small tweak generator and context
 # unit ended their hold repair at 0.0 ps on a RAM macro's write data, which
 # routing would take, so they get 15 ps as well. The key manager's key port
-# RAM write data was already 2.4 ps short at BC after global routing.
+# RAM write data was already 2.4 ps short at BC after global routing. The
+# decrypt sequencer later lost 22.3 ps on the same tweak record write data,
+# so it gets 30 ps, and a setting with the variant in its name wins.
 SJ_HOLD_BUFFERS_sj_tweak_gen_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_small = 40
 SJ_HOLD_BUFFERS_sj_ingress_large = 40
@@ -114,6 +116,7 @@ SJ_HOLD_BUFFERS_sj_xts_seq_small = 40
 SJ_HOLD_MARGIN_sj_ingress_small = 15
 SJ_HOLD_MARGIN_sj_ingress_large = 15
 SJ_HOLD_MARGIN_sj_xts_seq_small = 20
+SJ_HOLD_MARGIN_sj_xts_seq_small_dec = 30
 SJ_HOLD_MARGIN_sj_tweak_gen_small = 15
 SJ_HOLD_MARGIN_sj_ctx_small = 15
 SJ_HOLD_MARGIN_sj_keymgr_small = 15
@@ -122,7 +125,9 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
 export SJ_HOLD_BUFFER_PERCENT = $(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD))
 endif
-ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),)
+ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)_$(SJ_VARIANT)),)
+export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)_$(SJ_VARIANT))
+else ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),)
 export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD))
 endif
 
