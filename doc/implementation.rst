@@ -526,7 +526,7 @@ bit that leaves the repair at 0 ps therefore fails at the fast corner once
 routed (6.8 ps in the small ingress unit, 15.6 ps in the decrypt
 sequencer). The ingress unit and the small tweak generator, context unit
 and key manager repair hold to a 15 ps margin, and the small sequencer, which
-lost the most, to 20 ps. The egress and stealing units pass without a
+lost the most, to 20 ps (30 ps in the decrypt direction, see note (c)). The egress and stealing units pass without a
 margin, but with only 1.8 and 7.8 ps of hold at the fast corner, so they
 should get one when their logic next changes. The margin costs setup
 slack on the same paths, for example the encrypt sequencer's worst setup
@@ -542,10 +542,8 @@ outputs came out of the tree only 20 ps inside their budget.
 
 Each run below used two or three cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry.
-Both ingress entries ran on a record buffer regrouped since (see "What was
-not run"), and every other entry on the present RTL or on sources that have
-not changed since. The
-slacks are the worst of all paths at that corner, including the recovery
+Every entry ran on the present RTL or on sources and settings that have not
+changed since. The slacks are the worst of all paths at that corner, including the recovery
 and removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
@@ -726,22 +724,22 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (b)
    * - ``sj_xts_seq:dec@small``
-     - 38,252 and 3 macros
-     - 6,080
-     - 19.5
-     - 75.8
-     - 461.4
-     - 28.0
+     - 37,613 and 3 macros
+     - 6,071
+     - 119.8
+     - 74.8
+     - 519.2
+     - 6.4
      - 0
      - 0
      - pass (c)
    * - ``sj_xts_seq:enc@small``
-     - 36,461 and 3 macros
-     - 5,932
-     - 84.8
-     - 75.9
-     - 510.5
-     - 15.5
+     - 36,656 and 3 macros
+     - 5,944
+     - 28.6
+     - 75.7
+     - 488.9
+     - 24.6
      - 0
      - 0
      - pass (c)
@@ -856,15 +854,20 @@ first pipeline stage takes the group, whose enable then fanned out to about
 170 bits of ``s1_q``. The stage's fields now load whenever the stage is
 free or moves on, and only its valid bit waits for the accept (DR23).
 
-Both directions were laid out again on that RTL, before stage 1 moved into
+Both directions were then laid out on that RTL and passed (encrypt +84.8
+ps and decrypt +19.5 ps of setup at WC). Stage 1 then moved into
 ``sj_seq_unit``, which ``make equiv`` proves equivalent at the four layout
-parameter sets. After the clock tree step the encrypt direction had +153.6
-ps of setup (7,261 hold buffers), and its route passed sign-off with the
-figures in the table. Its detailed route took 44 minutes on three cores and
-peaked at 11.0 GB. The decrypt direction's clock tree step inserted 8,441
-hold buffers and its route passed with +19.5 ps of setup at WC (+86.3 ps on
-the RTL before), in 42 minutes and at most 11.5 GB. Both netlists pass the
-gate-level reset check.
+parameter sets, and both directions were laid out again on the present RTL.
+The encrypt direction's clock tree step inserted 7,557 hold buffers, and its
+route passed sign-off with the figures in the table, in a detailed route of
+38 minutes on three cores that peaked at 11.0 GB. The decrypt direction's
+first route on this RTL missed hold at BC by 2.3 ps, again on the tweak
+record's write data (``u_unit.u_tweak_rec``), where routing took 22.3 ps
+of the 20 ps margin (36,559 cells, setup +140.9 ps at WC). With a 30 ps
+margin for that direction alone, its clock tree step inserted
+7,956 hold buffers and the route passed with the figures in the
+table, in a detailed route of 37 minutes that peaked at 11.0 GB. Both
+netlists pass the gate-level reset check.
 
 (d) The tweak generator keeps its waiting results in a small RAM and each
 queue keeps its head in a register (35,134 cells, 7,459 flops). Its inputs
@@ -1233,18 +1236,14 @@ What was not run
   timing is known only from ``make synth``, before placement.
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
-* ``make pnr`` has not run its whole default list on one version of the
-  RTL. Both builds of ``sj_ctx`` and ``sj_ingress`` ran on the present RTL.
-  The small ``sj_cts`` and rounds 1, 2 and 14 of both lanes ran on the
-  RTL just before the sequencer's stage 1 moved into ``sj_seq_unit``, and
-  the small ``sj_egress``, ``sj_scope``, ``sj_regs``, ``sj_tweak_jump``,
-  ``sj_tweak_gen`` and ``sj_keymgr`` and the large ``sj_egress`` and
-  ``sj_regs`` on earlier commits, on all of which their sources and flow
-  settings are the same as now. Both directions of the small sequencer ran
-  before that move. ``make equiv`` proves the two equivalent, but the
-  flow's netlist follows the RTL's structure, so their figures on the
-  present RTL are not known, and they were not laid out again for lack of
-  time and memory.
+* ``make pnr``'s default list was not run whole in one go. Both builds of
+  ``sj_ctx`` and ``sj_ingress`` and both directions of the small
+  ``sj_xts_seq`` ran on the present RTL. The small ``sj_cts`` and rounds 1,
+  2 and 14 of both lanes ran on the RTL just before the sequencer's stage 1
+  moved into ``sj_seq_unit``, and the small ``sj_egress``, ``sj_scope``,
+  ``sj_regs``, ``sj_tweak_jump``, ``sj_tweak_gen`` and ``sj_keymgr`` and the
+  large ``sj_egress`` and ``sj_regs`` on earlier commits, on all of which
+  their sources and flow settings are the same as now.
 * The netlist test covers one XTS-AES-128 chunk each way. Stealing,
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
   and no run used SDF timing.

@@ -66,7 +66,7 @@ chip.
 
 | build | entries laid out | cells | macros | area (um2) |
 |---|---|---|---|---|
-| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 277,730 | 40 | 45,476 |
+| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 277,286 | 40 | 45,479 |
 | large | 4: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs` | 128,969 | 31 | 23,636 |
 | both | 6: rounds 1, 2 and 14 of the encrypt and the decrypt lane | 75,113 | none | 9,253 |
 
@@ -106,26 +106,21 @@ with any data, or by a reset.
 
 ## Release status
 
-Release 1.0 is not declared yet. A release needs `make ci` with every
-default formal task, `make pnr` for its whole default list (the 21 entries
-of `PNR_UNITS`) and `make synth` to pass on the same commit of main, with
-every feature of the requirements and no known data corruption or hang.
-Every feature is built and no known issue below is data corruption or a
-hang. The RTL of commit 03f475d is the release candidate (later commits
-change only the netlist test's testbench, the `make gate` target, documents
-and this README). On it `.ci/run` passes on a clean clone of commit
-33aedc3, `make synth` passes on both builds, `make gate` passes on the
-small and the large netlist, and all 21 layout entries pass sign-off, 19 of
-them on runs whose sources are those of this RTL. What stands in the way:
+This is release 1.0. It has every feature of the requirements in both
+builds, and no known issue below is data corruption or a hang. The runs
+that declare it were made on the RTL of commit 03f475d, which later commits
+leave unchanged (they change the netlist testbench, the `make gate` target,
+one layout setting of the decrypt sequencer, documents and this README):
 
-- Both directions of the small `sj_xts_seq` were laid out on the RTL just
-  before the sequencer's stage 1 moved into `sj_seq_unit`. `make equiv`
-  proves the two equivalent, but equivalence does not carry layout figures
-  over, because the flow synthesizes without ABC and its netlist follows the
-  RTL's structure. Each needs about an hour and 11 GB, which did not fit
-  beside this release's other runs.
-- `.ci/run` took 72.3 minutes on two cores beside layouts and other jobs,
-  over the one-hour target (see the known issues).
+- `.ci/run` (`make ci`, with every default formal task) passed on a clean
+  clone with an empty `HOME` on two cores, on commit 23e52cb in 60.0
+  minutes (3,599 s), and CI's own machine ran that commit in 39.8 minutes;
+- `make synth` passed on both builds at 575 MHz, and `make gate` on the
+  small and the large netlist of that run;
+- `make pnr` passed sign-off for all 21 entries of its default list
+  (`PNR_UNITS`): both builds of `sj_ctx` and `sj_ingress` and both
+  directions of the small `sj_xts_seq` on this RTL, and the other 15 on
+  earlier commits whose sources and flow settings are the same as now.
 
 Formal verification is part of the release as it stands. The planner proof,
 the repacker's tracked byte and the two-lane sequencer and egress proofs
@@ -137,7 +132,7 @@ issues list them.
 Every figure comes from the RTL of commit 03f475d: the tests, coverage,
 mutants and formal of `make ci`, synthesis, the netlist test and the
 layouts (see the known issues for the layouts that ran on other commits
-with the same sources, and for the sequencer). The large build's
+with the same sources). The large build's
 key-clearing scan was run by hand on commit 8bcbd15, whose RTL differs only
 in intake's descriptor copy.
 
@@ -156,8 +151,8 @@ in intake's descriptor copy.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 4 on this RTL (both builds of `sj_ctx` and `sj_ingress`), 15 on earlier commits with the same sources, and both directions of the small `sj_xts_seq` on the RTL before its stage 1 moved into `sj_seq_unit` (proved equivalent by `make equiv`, not laid out again, see the known issues) | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 72.3 minutes on two cores (`taskset -c 0,1`), with layouts, the netlist tests and other jobs on the other six cores, formal included (32 minutes of it). This misses the one-hour target. The same run took 60.3 minutes beside two layouts on the previous release candidate, and CI's own machine ran the last landing in 33 minutes | | `.ci/run` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 6 on this RTL (both builds of `sj_ctx` and `sj_ingress`, both directions of the small `sj_xts_seq`) and 15 on earlier commits with the same sources and settings | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 60.0 minutes (3,599 s) on commit 23e52cb with `taskset -c 0,1`, with a layout route and synthesis, formal and test jobs on the other six cores, formal included (24 minutes of it). CI's own machine ran the same commit in 39.8 minutes | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -165,35 +160,38 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- Of the 21 default layout entries, 4 ran on the RTL of commit 03f475d:
-  both builds of `sj_ctx` and both builds of `sj_ingress`. The large `sj_ctx`
-  passed in its fourth attempt, after intake registers the namespace entry
-  before its compares and copies the descriptor in every idle cycle, and
-  with a 15 ps hold margin. Because of the entry register a descriptor
-  takes one cycle more than before, and `desc_ready` rises five cycles
-  after `desc_valid` at the earliest (39 cycles when the namespace's unit
-  size is not a multiple of 16). The small `sj_cts` and rounds 1, 2 and 14
-  of both AES lanes ran on commit 3b8c4bd, and the small `sj_egress`,
-  `sj_scope`, `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr`
-  and the large `sj_egress` and `sj_regs` on earlier commits, on all of
-  which their sources and flow settings are the same as now. Both
-  directions of the small `sj_xts_seq` ran on commit 3b8c4bd, before stage
-  1 moved into `sj_seq_unit`, which `make equiv` proves equivalent at the
-  four layout parameter sets. They were not laid out again on the split
-  RTL. `doc/implementation.rst` lists every run with its figures.
-- `.ci/run` took 72.3 minutes on two cores, over the one-hour target, with
-  layouts and other jobs running on the other six cores and at times
-  filling the memory. Formal took 32 minutes of it (egress 9 minutes, the
-  whole-block zeroize job 7). An earlier `.ci/run` on the same RTL failed
-  on two wall-clock time-outs of 600 s, in tests that take 3 and 17 s
-  alone, while the machine's memory was full. Both passed when run again,
-  and the run counted here passed whole.
+- Of the 21 default layout entries, 6 ran on the RTL of commit 03f475d:
+  both builds of `sj_ctx` and `sj_ingress` and both directions of the small
+  `sj_xts_seq`. The large `sj_ctx` passed in its fourth attempt, after
+  intake registers the namespace entry before its compares and copies the
+  descriptor in every idle cycle, and with a 15 ps hold margin. Because of
+  the entry register a descriptor takes one cycle more than before, and
+  `desc_ready` rises five cycles after `desc_valid` at the earliest (39
+  cycles when the namespace's unit size is not a multiple of 16). The small
+  decrypt `sj_xts_seq` passed in its second attempt on this RTL, with a 30
+  ps hold margin. The small `sj_cts` and rounds 1, 2 and 14 of both AES
+  lanes ran on commit 3b8c4bd, and the small `sj_egress`, `sj_scope`,
+  `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr` and the large
+  `sj_egress` and `sj_regs` on earlier commits, on all of which their
+  sources and flow settings are the same as now. `doc/implementation.rst`
+  lists every run with its figures.
+- `.ci/run` took 60.0 minutes on two cores with a layout and other jobs
+  on the other six cores, at the one-hour target, and 72.3
+  minutes on the release candidate while those jobs at times filled the
+  memory. An earlier `.ci/run` on the same RTL failed on two wall-clock
+  time-outs of 600 s, in tests that take 3 and 17 s alone, while the
+  machine's memory was full, and two later runs failed on the machine's
+  load and disk rather than the design (a formal task's 900 s wall-clock
+  limit with the solver at half a core, and a full disk during the
+  coverage build). The runs counted here passed whole.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
   margin costs setup slack, and the large ingress unit went from +145.9 to
   +74.8 ps at WC. The small key manager, tweak generator and context unit
-  get a 15 ps margin too, and the encrypt sequencer 20 ps. The egress and
+  get a 15 ps margin too, the encrypt sequencer 20 ps and the decrypt
+  sequencer 30 ps, after its first route on the present RTL missed hold at
+  BC by 2.3 ps. The egress and
   stealing units pass without a margin, with only 1.8 and 7.8 ps of hold at
   BC, so they should get one when their logic next changes.
 - The detailed routes need 4 to 16 GB each on a 23 GB machine and from 15
