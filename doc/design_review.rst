@@ -290,7 +290,7 @@ exist yet says so.
        earliest, 39 for a unit size that is not a multiple of 16). The
        routed large unit then missed setup on ``desc_valid`` into the
        descriptor copy's enable, so intake now copies the port in every
-       idle cycle, and the unit repairs hold to a 15 ps margin.
+       idle cycle.
      - ``unit-ctx`` (the racing free and the five and 39 cycle minimum),
        formal job ``intake``, ``top-small-first_cycle_after_reset``,
        ``top-small-desc_meets_command``, ``top-small-recommit_in_flight``,

@@ -526,9 +526,10 @@ bit that leaves the repair at 0 ps therefore fails at the fast corner once
 routed (6.8 ps in the small ingress unit, 15.6 ps in the decrypt
 sequencer). The ingress unit and the small tweak generator, context unit
 and key manager repair hold to a 15 ps margin, and the small sequencer, which
-lost the most, to 20 ps (30 ps in the decrypt direction, see note (c)). The egress and stealing units pass without a
-margin, but with only 1.8 and 7.8 ps of hold at the fast corner, so they
-should get one when their logic next changes. The margin costs setup
+lost the most, to 20 ps (30 ps in the decrypt direction, see note (c)). The
+egress and stealing units pass without a margin, but with only 1.8 and 7.8
+ps of hold at the fast corner, so they should get one when their logic next
+changes. The margin costs setup
 slack on the same paths, for example the encrypt sequencer's worst setup
 slack after global routing fell from +127.9 to +13.0 ps.
 
@@ -543,8 +544,8 @@ outputs came out of the tree only 20 ps inside their budget.
 Each run below used two or three cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry.
 Every entry ran on the present RTL or on sources and settings that have not
-changed since. The slacks are the worst of all paths at that corner, including the recovery
-and removal checks of the reset pins, measured on the final database with
+changed since. The slacks are the worst of all paths at that corner,
+including the recovery and removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
 
@@ -972,8 +973,9 @@ and peaked at 15.7 GB, after a first try was ended by the out-of-memory
 killer.
 
 Intake now copies the descriptor port in every cycle of its idle state, so
-the copy's enable comes from the state flop alone, and the unit repairs
-hold to a 15 ps margin. In this fourth attempt the clock tree step inserted
+the copy's enable comes from the state flop alone. A 15 ps hold margin was
+meant for this attempt, but its setting in ``syn/config.mk`` came after the
+line that reads it, so the repair ran with none. In this fourth attempt the clock tree step inserted
 6,600 hold buffers, and the route passed sign-off with the figures in the
 table. The worst setup path at WC is now the first-tweak request register
 (``u_intake.ctx_twk_req``), the worst hold at BC has 20.2 ps, and the

@@ -125,10 +125,9 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SJ_ROOT)/syn/cts_repair.tcl
 export SJ_HOLD_BUFFER_PERCENT = $(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD))
 endif
-ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)_$(SJ_VARIANT)),)
-export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)_$(SJ_VARIANT))
-else ifneq ($(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)),)
-export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD))
+SJ_HOLD_MARGIN := $(or $(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)_$(SJ_VARIANT)),$(SJ_HOLD_MARGIN_$(SJ_UNIT)_$(SJ_BUILD)))
+ifneq ($(SJ_HOLD_MARGIN),)
+export HOLD_SLACK_MARGIN = $(SJ_HOLD_MARGIN)
 endif
 
 # The key manager's macro clock pins face halo-only channels at the die
@@ -145,12 +144,9 @@ SJ_SETUP_MARGIN_sj_tweak_gen_small = 30
 
 # The large context unit's intake reduction (unit_last_q, below_low_cmp_q)
 # came out of global routing with 4.6 ps of setup, so its repair aims for
-# 20 ps. Routing took 11.9 ps of hold from a plan record RAM's write data,
-# which hold repair had left at 0.0 ps, so it gets a 15 ps hold margin. (An
-# earlier netlist failed rst_n recovery by 29 ps with that margin; on the
-# present one recovery had 758.7 ps to spare without it.)
+# 20 ps. It repairs hold with no margin, because a 15 ps margin once broke
+# rst_n recovery by 29 ps, and the present netlist passes hold without one.
 SJ_SETUP_MARGIN_sj_ctx_large = 20
-SJ_HOLD_MARGIN_sj_ctx_large = 15
 
 # The large context unit's clock tree step placed a leaf buffer of its record
 # RAMs' clock pins between macros, beyond the default reach of a free site

@@ -164,7 +164,7 @@ costs its direction about one cipher latency of idle slots.
   both builds of `sj_ctx` and `sj_ingress` and both directions of the small
   `sj_xts_seq`. The large `sj_ctx` passed in its fourth attempt, after
   intake registers the namespace entry before its compares and copies the
-  descriptor in every idle cycle, and with a 15 ps hold margin. Because of
+  descriptor in every idle cycle, with no hold margin. Because of
   the entry register a descriptor takes one cycle more than before, and
   `desc_ready` rises five cycles after `desc_valid` at the earliest (39
   cycles when the namespace's unit size is not a multiple of 16). The small
