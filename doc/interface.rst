@@ -210,11 +210,12 @@ Let ``open`` be the number of bytes held for the context before the chunk
    * - the last chunk of an I/O (``c`` equals the bytes left)
      - ``open + c``
      - 1
-   * - overrun (``c`` above the bytes left)
+   * - overrun (bytes left, but fewer than ``c``)
      - ``open + c``
      - 1
-   * - chunk for an idle context, a context at or above ``NumCtx``, or a
-       context busy in the other direction
+   * - chunk for an idle context, a context at or above ``NumCtx``, a
+       context busy in the other direction, or a context whose I/O has had
+       its last chunk and waits for its ``io_end`` beat to be accepted
      - ``c``
      - 0
    * - chunk with a byte count of 0 or above 4096
@@ -264,7 +265,8 @@ Framing
    * - ``tuser_bytes`` 0 or above 4096 on a first beat
      - the chunk is that one beat, all its bytes leave as zeros with the
        error flag, and the context's I/O, if it has one in this direction,
-       fails from here on
+       fails from here on. The beat does not count against the I/O's bytes
+       and leaves the bytes held for the I/O in place
    * - ``tlast`` on a beat before the one the byte count calls for
      - the ingress fills the missing beats with zeros itself (``tready`` is
        low meanwhile), so the chunk keeps its byte count
@@ -276,7 +278,9 @@ Framing
 In each case the offending beat is failed: every piece that holds a byte of
 it, and every later piece of the same I/O, leaves as zeros with the error
 flag, and the context's error code is set to framing (10). Pieces of the I/O
-before it leave normally.
+before it leave normally. A framing fault on a chunk for an idle context or
+for a context busy in the other direction may record either 10 or the
+chunk's own code (7 or 8).
 
 Descriptors
 -----------
@@ -290,10 +294,11 @@ before the chunk is planned, as the new I/O's first chunk. Which of the two
 happens is free, so the host must not rely on it.
 
 A descriptor is refused when its context is at or above ``NumCtx``, when the
-context is busy, or when the byte length is 0. A refused descriptor completes
-its handshake, changes nothing else, sets the ``DESC_ERR`` register and
-raises the descriptor interrupt. A running I/O of the same context is
-untouched.
+context is busy, or when the byte length is 0. When more than one cause
+applies, ``DESC_ERR`` gives the first of these three. A refused descriptor
+completes its handshake, changes nothing else, sets the ``DESC_ERR``
+register and raises the descriptor interrupt. A running I/O of the same
+context is untouched.
 
 Otherwise the descriptor is accepted and the context is busy in the
 descriptor's direction until the beat with ``tuser_io_end`` of its last
@@ -302,10 +307,12 @@ than that beat's handshake finds the context free.
 
 An accepted descriptor can still start a failed I/O. Such an I/O consumes and
 emits every byte, all of them as zeros with the error flag, and sets the
-context's error code. It holds no block, so its byte accounting is the table
-above without the stealing rule. The checks, in order, where ``u`` is the
-namespace's unit size, ``m = floor(u / 16)`` and ``e`` is the I/O's end
-measured from the start of the unit it ends in (``0 < e <= u``):
+context's error code. It holds no block, and its ``rest`` is
+``(open + c) mod 16`` counted from the start of the I/O, for every unit size
+and every code (code 1 leaves the unit size unknown). The checks, in order,
+where ``u`` is the namespace's unit size, ``m = floor(u / 16)`` and ``e`` is
+the I/O's end measured from the start of the unit it ends in
+(``0 < e <= u``):
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +369,10 @@ first unit or above the last unit of the namespace (code 11), when the
 namespace is disabled or has been committed again since the descriptor was
 accepted (code 12, or 1 when the namespace was disabled when the tweak was
 made), or when its slot is empty, closing, or has been loaded again since the
-unit's tweak was made (code 13). An I/O that would step past
-``N = 2^64 - 1`` fails from that unit on (code 15) rather than wrapping to 0.
+unit's tweak was made (code 13). When a unit fails more than one of these
+checks, which of their codes is recorded is free. An I/O that would step
+past ``N = 2^64 - 1`` fails from that unit on (code 15) rather than wrapping
+to 0.
 Every unit, including the first unit of the I/O, is checked against the
 namespace's enable and epoch at the moment its first piece is issued. The
 resolver never falls back to a neighboring key.
@@ -384,8 +393,13 @@ Errors
        the other direction's port
      - its bytes leave as zeros with the error flag and ``io_end`` clear.
        The context's error code is set to 7 (idle) or 8 (other direction).
-       A context at or above ``NumCtx`` sets ``GLOBAL_ERR`` instead
-   * - chunk with more bytes than the I/O has left (code 9)
+       A context at or above ``NumCtx`` sets ``GLOBAL_ERR`` instead. An
+       I/O running on the context in the other direction is not affected
+   * - chunk for a context whose I/O has had its last chunk, before its
+       ``io_end`` beat is accepted
+     - a chunk for an idle context (code 7), though the context stays busy
+   * - chunk with more bytes than the I/O has left, when it has some left
+       (code 9)
      - the whole chunk, the open bytes and a held block leave as zeros with
        the error flag and ``io_end``, which ends the I/O. The egress count
        is ``open + c``, plus 16 when a block was held
@@ -530,7 +544,9 @@ has left the cipher lanes, writes zeros over the slot, makes it empty,
 changes its generation and sets ``ZERO_STATUS`` done, within 96 cycles of
 the command even under full traffic. The slot is closing from the cycle
 after the zeroize's command cycle until the cycle in which zeros are written
-over it, and it is empty two cycles before ``ZERO_STATUS`` shows done.
+over it, and it is empty two cycles before ``ZERO_STATUS`` shows done. A
+zeroize of a slot at or above ``NumSlots`` changes no slot and reports done
+with that slot.
 
 Load and zeroize have separate busy bits and do not wait for each other.
 When they meet on one slot, the load's result depends on the cycles below,
@@ -577,13 +593,14 @@ Reset
 While ``rst_n`` is low, ``enc_in_tready``, ``dec_in_tready``, ``desc_ready``
 and ``pready`` are low, ``tvalid`` of both egress streams is low and ``irq``
 is low. Reset ends every I/O, empties every slot, disables every namespace
-(epoch 0) and clears all status. In the first cycle after reset the data
-ports and APB accept transfers, and a descriptor presented there is taken
-in and checked with the timing given in "Descriptors".
-The key manager clears every slot row after reset, which takes
-``NumSlots`` cycles and a few more, and shows ``STATUS.km_ready`` when done.
-A slot command before that is answered with ``PSLVERR``. A chunk or descriptor in the middle of a transfer
-when reset is asserted is lost, and the host must send it again.
+(epoch 0) and clears all status, and every read-write register reads as
+zero. In the first cycle after reset the data ports and APB accept
+transfers, and a descriptor presented there is taken in and checked with the
+timing given in "Descriptors". The key manager clears every slot row after
+reset, which takes ``NumSlots`` cycles and a few more, and shows
+``STATUS.km_ready`` when done. A slot command before that is answered with
+``PSLVERR``. A chunk or descriptor in the middle of a transfer when reset is
+asserted is lost, and the host must send it again.
 
 Registers
 ---------
@@ -592,17 +609,19 @@ APB4 accesses are 32 bits wide. Every access takes exactly one wait state:
 ``pready`` is low in the first cycle of the access phase and high in the
 second, which carries ``prdata`` and ``pslverr``. A read returns the
 register's value in the first cycle, and a write takes effect at the end of
-the second. ``pprot`` is
-ignored. ``PSLVERR`` is returned for an address with no register, a write to
-a read-only register, a command while the engine it needs is busy or not
-ready, a slot operation other than 1 or 2, and a write to a command register
-without all four ``pstrb`` bits. Such a write changes nothing. A command
-write is checked against its engine's busy bit in the first cycle of the
-access phase, the cycle whose value a read returns. A load whose
-``SLOT_CMD`` write completes in cycle ``E + 2`` or earlier (``E`` as in Key
-slots) is therefore answered with ``PSLVERR``, and one that completes in
-``E + 3`` or later is taken. Byte strobes apply to read-write registers.
-Reserved bits read as zero.
+the second. ``pprot`` and ``paddr[1:0]`` are ignored. ``PSLVERR`` is
+returned for an address with no register, a write to a read-only register, a
+command while the engine it needs is busy or not ready, a slot operation
+other than 1 or 2, and a write to a command register without all four
+``pstrb`` bits. Such a write changes nothing. A command write is checked
+against its engine's busy bit in the first cycle of the access phase, the
+cycle whose value a read returns. A load whose ``SLOT_CMD`` write completes
+in cycle ``E + 2`` or earlier (``E`` as in Key slots) is therefore answered
+with ``PSLVERR``, and one that completes in ``E + 3`` or later is taken.
+Byte strobes apply to read-write registers. Reserved bits read as zero. An
+event in the cycle in which a write of 1 clears its bit sets the bit again.
+This holds for ``IRQ_STATUS``, ``DESC_ERR`` (with that refusal's cause and
+context), ``GLOBAL_ERR`` and ``CTX_ERR_PEND`` (with the new code).
 
 .. list-table::
    :header-rows: 1
@@ -636,8 +655,9 @@ Reserved bits read as zero.
    * - 0x020
      - ``NS_SEL``
      - RW
-     - [4:0] namespace for the next four registers, ``NS_CMD`` and
-       ``NS_STATE``
+     - [4:0] namespace for ``NS_CMD`` and ``NS_STATE``. The staging
+       registers ``NS_CFG`` to ``NS_LAST_HI`` are one set for all
+       namespaces
    * - 0x024
      - ``NS_CFG``
      - RW
@@ -692,7 +712,8 @@ Reserved bits read as zero.
    * - 0x0DC
      - ``SLOT_STATE``
      - RO
-     - [0] valid, [1] closing, [2] XTS-AES-256, [31:16] generation
+     - [0] valid, which a zeroize leaves as it is until the zeros are
+       written, [1] closing, [2] XTS-AES-256, [31:16] generation
    * - 0x100
      - ``CTX_SEL``
      - RW
@@ -704,9 +725,9 @@ Reserved bits read as zero.
    * - 0x110
      - ``DESC_ERR``
      - RO / W1C
-     - [0] a descriptor was refused (write 1 to clear), [2:1] cause of the
-       first refusal (1 busy, 2 zero length, 3 context out of range),
-       [15:8] its context
+     - [0] a descriptor was refused (write 1 to clear the register), [2:1]
+       cause of the first refusal since reset or the last clear (1 busy, 2
+       zero length, 3 context out of range), [15:8] its context
    * - 0x114
      - ``GLOBAL_ERR``
      - RO / W1C
@@ -754,8 +775,12 @@ largest number of units of the range that share one key index: the whole
 range when it lies inside one index, the larger of its two partial spans
 when it touches two, and ``2^s`` when it touches more.
 
-A disable clears the enable and keeps the epoch, and reports result 1. Both set ``NS_CMD`` busy
-while they run, then the result and the namespace interrupt.
+A disable clears the enable and keeps the epoch, and reports result 1. A
+disable of a namespace at or above ``NumNs`` reports 7. Both commands set
+``NS_CMD`` busy while they run, then the result and the namespace
+interrupt. A command uses ``NS_SEL``, and a commit the staging registers,
+as they are in the cycle in which its ``NS_CMD`` write completes, so
+software may rewrite them while it runs.
 
 A commit or disable and a unit start can meet. A unit whose first piece is
 issued after the entry changes fails, and a unit already started finishes

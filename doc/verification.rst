@@ -748,21 +748,14 @@ Model assumptions
 Where the specification leaves a choice, the model takes the reading below.
 When a test and the design disagree, check this list first.
 
-- A chunk with a byte count of 0 or above 4096 does not count against the
-  I/O's bytes and leaves the held bytes in place.
 - For an early ``tlast`` the beat that carries it is the offending beat.
-- A chunk on the other direction's port sets code 8 and leaves the running
-  I/O of the context unharmed.
-- Once ``DESC_ERR`` bit 0 is cleared, the next refusal records its own
-  cause and context.
+- A framing fault on a chunk for an idle context or a context busy in the
+  other direction records 10 when the byte count is 0 or above 4096, and
+  the chunk's own code (7 or 8) otherwise.
 - The limit check of a linear scope counts the smaller of 2^s and
   ``last - first + 1`` units per key, and the tests use ranges on which
   both readings agree.
-- A namespace disable returns result 1, or 7 for a namespace at or above
-  ``NumNs``.
 - ``ZERO_STATUS`` done is cleared by the next zeroize command only.
-- Read-write registers hold no known value after reset until they are
-  written.
 - A chunk that completes a tail and goes on into the next unit emits the
   bytes of the pieces it completes, a tail counting as one piece of ``b``
   bytes. The formula ``floor((open + c) / 16) * 16`` of the egress byte count
