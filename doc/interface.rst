@@ -792,11 +792,22 @@ Latency and throughput
 
 With its tweak ready and no egress backpressure, a block leaves at most 40
 cycles after its last ingress beat, the first block of a chunk included.
-With 512-byte units the small build carries at least 90% of 128 bits per
-cycle per direction. The large build's targets are 95% of 256 bits per cycle
-per direction with 4 KiB units, 512-byte chunks from 64 interleaved contexts,
-random slots and both directions busy, and 88% with 512-byte units. A unit
-with a tail costs its direction about one cipher latency of idle slots,
-because the recombined block goes through the cipher after the held block
-has left it, and no throughput target covers such units. Blocks that are not
-part of a stealing pair keep the 40-cycle latency.
+The exceptions are the two blocks of a stealing pair, a block that follows
+a stealing pair of its direction in stream order and whose last ingress beat
+is accepted before that pair has left egress, and in the large build a
+block that shares an egress beat with ``C_{m-1}``. These blocks wait for
+the pair. Egress keeps stream order and sends only full beats until a chunk
+ends, and ``C_{m-1}`` takes two passes through the cipher, so no design
+could hold these blocks to 40 cycles.
+
+The throughput targets are for I/Os of 4 KiB (eight 512-byte units, or one
+4 KiB unit) in 512-byte chunks, with random slots and both directions busy,
+and both builds meet them at that length. With 512-byte units the small
+build carries at least 90% of 128 bits per cycle per direction. The large
+build carries at least 95% of 256 bits per cycle per direction with 4 KiB
+units and chunks from 64 interleaved contexts, and 88% with 512-byte units.
+Shorter I/Os are limited by descriptor intake. With one 512-byte unit per
+I/O the large build carries about 80% per direction. A unit with a tail
+costs its direction about one cipher latency of idle slots, because the
+recombined block goes through the cipher after the held block has left it,
+and no throughput target covers such units.
