@@ -798,9 +798,9 @@ apply another write to the wrapped words before the next cycle, so they are
 still those of the command. The engine unwraps in an iterative
 AES-256 inverse cipher at two cycles a round, whose round keys run backward
 from the last two KEK round keys found by one forward expansion per load.
-The same key step then expands K into the reverse material. A load takes
-746 cycles for XTS-AES-128 and 1448 for XTS-AES-256, counting the start
-cycle.
+The same key step then expands K into the reverse material. The slot row
+is written 744 cycles after the start cycle for XTS-AES-128 and 1446
+cycles after it for XTS-AES-256.
 
 A zeroize marks the slot closing at once and writes zeros after
 ``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit. The
