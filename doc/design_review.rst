@@ -239,9 +239,8 @@ exist yet says so.
        ``top-large-latency``, ``top-small-select_readback``,
        ``top-small-desc_meets_command``, ``top-small-tweak_rate``,
        ``top-small-cts_stall_release``, ``make pnr`` (``sj_scope``,
-       ``sj_cts``, ``sj_egress``, ``sj_tweak_gen``, ``sj_keymgr`` and the
-       decrypt sequencer pass; the encrypt sequencer misses setup on another
-       path, see the known issues)
+       ``sj_cts``, ``sj_egress``, ``sj_tweak_gen``, ``sj_keymgr`` and both
+       sequencer directions pass)
    * - DR22
      - The large ``sj_ctx`` after global routing. The chunk header's
        context passed the planner's header skid in the cycle it arrived,

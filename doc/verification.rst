@@ -791,9 +791,5 @@ their reasons: state-case default arms that no encoding reaches, an
 elaboration-time function of the scope resolver, and
 the cover point of a full tweak queue.
 
-In the last ``.ci/run`` on a clean clone, 112 tests passed (17 unit, 95
-top-level), with 667 of 669 lines (99.7%) and 934 of 934 branches (100%)
-over ``rtl/``, 11 points waived, and 139 of the 140 cover properties hit
-with the full tweak queue waived. The two lines left are in
-``sj_aes_pkg.sv``. Figures by test group (unit tests, small build,
-large build) were measured on an earlier RTL and are not repeated here.
+The README's measured results give the coverage of the release's
+``make ci`` run.

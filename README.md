@@ -170,10 +170,11 @@ costs its direction about one cipher latency of idle slots.
   cycles when the namespace's unit size is not a multiple of 16). The small
   decrypt `sj_xts_seq` passed in its second attempt on this RTL, with a 30
   ps hold margin. The small `sj_cts` and rounds 1, 2 and 14 of both AES
-  lanes ran on commit 3b8c4bd, and the small `sj_egress`, `sj_scope`,
-  `sj_regs`, `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr` and the large
-  `sj_egress` and `sj_regs` on earlier commits, on all of which their
-  sources and flow settings are the same as now. `doc/implementation.rst`
+  lanes ran on sources and flow settings equal to those of commit 4f5dac7
+  and every later commit, and the small `sj_egress`, `sj_scope`, `sj_regs`,
+  `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr` and the large `sj_egress`
+  and `sj_regs` on earlier commits, on all of which their sources and flow
+  settings are the same as now. `doc/implementation.rst`
   lists every run with its figures.
 - `.ci/run` took 60.0 minutes on two cores with a layout and other jobs
   on the other six cores, at the one-hour target, and 72.3
