@@ -192,6 +192,13 @@ Test plan
    * - overrun
      - ``errors``, ``new_io_after_carry``
      - code 9 with held bytes
+   * - chunk after the last chunk of an I/O
+     - ``chunk_after_last``
+     - both directions, the whole I/O in one chunk and at once a chunk of 1
+       to 512 bytes for the same context, on the I/O's own port (7) and on
+       the other port (8), with egress held so that the ``io_end`` beat
+       waits and ``CTX_STATE`` read as busy, and once with a 4 KiB I/O and
+       egress running. The context then runs a clean I/O
    * - framing faults
      - ``errors``
      - byte counts 0 and 4097, early ``tlast``, missing ``tlast``, context
@@ -439,8 +446,8 @@ Test plan
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
 (``+tails=0`` keeps every unit a whole number of blocks). The large build
-runs a subset of the tests: the data tests, errors, latency, its two
-throughput tests, every stealing test, the command tests, the reset tests
+runs a subset of the tests: the data tests, errors, ``chunk_after_last``,
+latency, its two throughput tests, every stealing test, the command tests, the reset tests
 (``reset_mid_traffic``, ``first_cycle_after_reset``,
 ``first_beat_after_desc``), two soak seeds, the six tests from
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and

@@ -346,6 +346,13 @@ class Model {
       fill_failed(out, in.bytes, false);
       return out;
     }
+    // Past the last chunk the context stays busy until its io_end beat leaves, but a chunk
+    // there counts as one for an idle context
+    if (c.io_done) {
+      record_error(in.ctx, kErrIdleChunk);
+      fill_failed(out, in.bytes, false);
+      return out;
+    }
     if (in.bytes > c.left) {
       record_error(in.ctx, kErrOverrun);
       const uint32_t held = c.held ? kBlockBytes : 0;

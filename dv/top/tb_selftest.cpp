@@ -394,6 +394,36 @@ void model_selftest(Env& env) {
     sj::ExpectedChunk idle = bench.model().chunk(in);
     env.check(idle.bytes == 33 && !idle.io_end && bench.model().ctx_error(3) == sj::kErrIdleChunk,
               "idle chunk");
+    // A chunk after the last chunk of an I/O, before its io_end beat has left
+    for (uint32_t k = 0; k < 4; k++) {
+      const int dir = static_cast<int>(k % 2);
+      const bool other_port = k >= 2;
+      const uint32_t ctx = 5 + k;
+      sj::Descriptor d;
+      d.ctx = ctx;
+      d.dir = dir;
+      d.unit = 20 + k;
+      d.bytes = 512;
+      bench.model().descriptor(d);
+      in.dir = dir;
+      in.ctx = ctx;
+      in.bytes = 512;
+      in.data = env.random_bytes(512);
+      sj::ExpectedChunk last = bench.model().chunk(in);
+      in.dir = other_port ? 1 - dir : dir;
+      in.bytes = 48;
+      in.data = env.random_bytes(48);
+      sj::ExpectedChunk late = bench.model().chunk(in);
+      const bool all_failed = std::all_of(late.fail.begin(), late.fail.end(), failed_byte);
+      const uint32_t code = other_port ? sj::kErrWrongDir : sj::kErrIdleChunk;
+      env.check(last.io_end && last.bytes == 512 && late.bytes == 48 && !late.io_end &&
+                    all_failed && bench.model().ctx_error(ctx) == code &&
+                    bench.model().ctx_busy(ctx),
+                format("chunk after the last chunk, %s I/O, %s port", dir_name(dir),
+                       other_port ? "other" : "same"));
+      bench.model().io_end_accepted(ctx);
+      env.check(!bench.model().ctx_busy(ctx), "context free after its io_end beat");
+    }
     // Failed descriptor with a length that is not a multiple of 16
     auto odd = bench.io(4, kDec, 0, 0, 0, env.random_bytes(100), {7, 93});
     bool failed = false;

@@ -421,6 +421,74 @@ void errors(Env& env) {
   env.check_status_regs();
 }
 
+// A chunk sent right after the last chunk of an I/O, before the I/O's io_end beat has left
+// egress. On the I/O's own port it counts as a chunk for an idle context, on the other port as
+// one for the other direction, and the context stays busy until the io_end beat is taken.
+void chunk_after_last(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Always);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  env.commit_ns(0, linear_ns(0, 512));
+  env.commit_ns(1, linear_ns(1, 4096));
+
+  struct Case {
+    bool other_port;
+    bool hold;
+    uint32_t ns;
+    uint32_t io_bytes;
+    uint32_t late_bytes;
+  };
+  // A held case must fit the egress buffer, or the ingress stalls before the late chunk
+  const Case cases[] = {{false, true, 0, 512, 48},   {true, true, 0, 512, 48},
+                        {false, true, 1, 64, 1},     {true, true, 1, 64, 100},
+                        {false, false, 1, 4096, 512}};
+  uint32_t ctx = 10;
+  for (int dir = 0; dir < 2; dir++) {
+    for (const Case& c : cases) {
+      const int late_dir = c.other_port ? 1 - dir : dir;
+      const uint32_t code = c.other_port ? sj::kErrWrongDir : sj::kErrIdleChunk;
+      const uint64_t unit = env.rand_range(0, 10000);
+      const std::string what =
+          format("context %u, %s I/O of %u bytes, %u bytes on the %s port%s", ctx, dir_name(dir),
+                 c.io_bytes, c.late_bytes, c.other_port ? "other" : "same",
+                 c.hold ? " with egress held" : "");
+
+      // Whole I/O in one chunk, then the late chunk in the next free cycle
+      if (c.hold) env.set_ready(Ready::Random, 0);
+      const int64_t id = env.post_desc(make_desc(ctx, dir, c.ns, unit, c.io_bytes));
+      env.post_chunk(dir, ctx, env.random_bytes(c.io_bytes), id);
+      env.wait_until([&] { return env.ingress_queued(dir) == 0; }, 5000, "the I/O's chunk");
+      env.post_chunk(late_dir, ctx, env.random_bytes(c.late_bytes));
+
+      if (c.hold) {
+        env.wait_until([&] { return env.ingress_queued(late_dir) == 0; }, 5000,
+                       "the late chunk with egress held, " + what);
+        env.check(env.model().ctx_busy(ctx) && env.model().ctx_error(ctx) == code,
+                  "test setup: model busy with code " + std::to_string(code) + ", " + what);
+        env.wr(sj::reg::kCtxSel, ctx);
+        env.poll(sj::reg::kCtxState, 0x1F00, code << 8, 2000, "the code of " + what);
+        env.rd(sj::reg::kCtxState);
+        env.check_status_regs();
+        env.set_ready(Ready::Always);
+      }
+      env.drain();
+      env.expect_ctx_error(ctx, code);
+      env.check_status_regs();
+      env.clear_errors();
+
+      // The context is free again and runs clean
+      env.post_io(env.make_io(ctx, dir, c.ns, unit + 1, 1024,
+                              [](uint32_t left) { return std::min(512u, left); }));
+      env.drain();
+      env.expect_ctx_error(ctx, sj::kErrNone);
+      ctx++;
+    }
+  }
+  env.check_status_regs();
+}
+
 // Key loading through the staging registers and the root-of-trust KEK
 void key_load(Env& env) {
   env.set_kek(env.random_bytes(32), true);
@@ -889,6 +957,7 @@ const int registered[] = {
     register_test("scopes", 201, scopes),
     register_test("recommit_in_flight", 202, recommit_in_flight),
     register_test("errors", 203, errors),
+    register_test("chunk_after_last", 211, chunk_after_last),
     register_test("key_load", 204, key_load),
     register_test("reset_mid_traffic", 205, reset_mid_traffic),
     register_test("random_start", 206, random_start, 7919),

@@ -13,6 +13,7 @@ TOP_TESTS := \
   small:scopes \
   small:recommit_in_flight \
   small:errors \
+  small:chunk_after_last \
   small:key_load \
   small:reset_mid_traffic \
   small:random_start \
@@ -40,6 +41,7 @@ TOP_TESTS := \
   large:short_units \
   large:interleave \
   large:errors \
+  large:chunk_after_last \
   large:latency \
   large:egress_stall \
   large:throughput_large_4k \
