@@ -274,6 +274,11 @@ Test plan
      - ``throughput_small``, ``throughput_large_4k``,
        ``throughput_large_512``
      - both directions busy, 512-byte chunks, figure printed
+   * - throughput of one-unit I/Os
+     - ``throughput_short_io``
+     - both directions busy, one 512-byte unit in one chunk per I/O, 64
+       contexts round robin, random slots, egress always ready, figure
+       printed, no target
    * - latency
      - ``latency``
      - first and later blocks of a chunk with an idle engine, figure
@@ -447,7 +452,8 @@ Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
 (``+tails=0`` keeps every unit a whole number of blocks). The large build
 runs a subset of the tests: the data tests, errors, ``chunk_after_last``,
-latency, its two throughput tests, every stealing test, the command tests, the reset tests
+latency, its two throughput tests and ``throughput_short_io``, every
+stealing test, the command tests, the reset tests
 (``reset_mid_traffic``, ``first_cycle_after_reset``,
 ``first_beat_after_desc``), two soak seeds, the six tests from
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and

@@ -368,8 +368,10 @@ void interleave(Env& env) {
   env.check_status_regs();
 }
 
-// Egress beats per cycle in each direction with both directions busy
-void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts, double target) {
+// Egress beats per cycle in each direction with both directions busy. A target of 0 only
+// prints the figure.
+void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts, double target,
+                uint32_t units_per_io = 8) {
   env.start();
   env.set_gap(0);
   env.set_ready(Ready::Always);
@@ -377,7 +379,7 @@ void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts
   env.commit_ns(0, rotation_ns(0, 8, unit_bytes, 0, 1ull << 26));
 
   const uint64_t beats_per_dir = 24000;
-  const uint32_t io_bytes = 8 * unit_bytes > 16384 ? 16384 : 8 * unit_bytes;
+  const uint32_t io_bytes = std::min(units_per_io * unit_bytes, 16384u);
   const uint64_t ios_per_dir = beats_per_dir * kBeatBytes / io_bytes;
   std::vector<IoSpec> ios;
   for (uint64_t i = 0; i < 2 * ios_per_dir; i++) {
@@ -405,11 +407,13 @@ void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts
   for (int dir = 0; dir < 2; dir++) {
     rate[dir] = static_cast<double>(env.egress_beats(dir) - b0[dir]) / static_cast<double>(t1 - t0);
   }
+  char goal[40] = "no target";
+  if (target > 0) std::snprintf(goal, sizeof(goal), "target %.0f%%", 100.0 * target);
   char text[200];
   std::snprintf(text, sizeof(text),
                 "throughput over %" PRIu64 " cycles: enc %.2f%%, dec %.2f%% of %d bits per cycle "
-                "(target %.0f%%)",
-                t1 - t0, 100.0 * rate[kEnc], 100.0 * rate[kDec], 8 * kBeatBytes, 100.0 * target);
+                "(%s, %u-byte I/Os)",
+                t1 - t0, 100.0 * rate[kEnc], 100.0 * rate[kDec], 8 * kBeatBytes, goal, io_bytes);
   env.note(text);
   for (int dir = 0; dir < 2; dir++) {
     char detail[160];
@@ -420,12 +424,17 @@ void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts
     env.note(detail);
   }
   env.drain(2000000);
-  env.check(rate[kEnc] >= target && rate[kDec] >= target, text);
+  env.check_status_regs();
+  for (int dir = 0; dir < 2; dir++) {
+    env.check(rate[dir] > 0 && rate[dir] <= 1.0 && rate[dir] >= target,
+              format("%s: ", dir_name(dir)) + text);
+  }
 }
 
 void throughput_small(Env& env) { throughput(env, 512, 512, 32, 0.90); }
 void throughput_large_4k(Env& env) { throughput(env, 4096, 512, 64, 0.95); }
 void throughput_large_512(Env& env) { throughput(env, 512, 512, 64, 0.88); }
+void throughput_short_io(Env& env) { throughput(env, 512, 512, 64, 0, 1); }
 
 // Cycles from a block's last ingress beat to its egress beat, idle engine, tweak ready
 void latency(Env& env) {
@@ -522,6 +531,7 @@ const int registered[] = {
     register_test("throughput_large_512", 111, throughput_large_512),
     register_test("latency", 112, latency),
     register_test("egress_stall", 113, egress_stall),
+    register_test("throughput_short_io", 114, throughput_short_io),
 };
 
 }  // namespace

@@ -20,6 +20,7 @@ TOP_TESTS := \
   small:zeroize_traffic \
   small:regs \
   small:throughput_small \
+  small:throughput_short_io \
   small:latency \
   small:egress_stall \
   small:alpha_jump \
@@ -46,6 +47,7 @@ TOP_TESTS := \
   large:egress_stall \
   large:throughput_large_4k \
   large:throughput_large_512 \
+  large:throughput_short_io \
   large:cts_units \
   large:cts_tails \
   large:cts_interleave \
