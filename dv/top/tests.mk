@@ -22,6 +22,8 @@ TOP_TESTS := \
   small:throughput_small \
   small:throughput_short_io \
   small:latency \
+  small:latency_units \
+  small:latency_shared \
   small:egress_stall \
   small:alpha_jump \
   small:model_selftest_stealing \
@@ -44,6 +46,8 @@ TOP_TESTS := \
   large:errors \
   large:chunk_after_last \
   large:latency \
+  large:latency_units \
+  large:latency_shared \
   large:egress_stall \
   large:throughput_large_4k \
   large:throughput_large_512 \
