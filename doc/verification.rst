@@ -283,7 +283,8 @@ Test plan
    * - throughput
      - ``throughput_small``, ``throughput_large_4k``,
        ``throughput_large_512``
-     - both directions busy, 512-byte chunks, figure printed
+     - both directions busy, 512-byte chunks, 4 KiB I/Os (eight 512-byte
+       units, or one 4 KiB unit in ``throughput_large_4k``), figure printed
    * - throughput of one-unit I/Os
      - ``throughput_short_io``
      - both directions busy, one 512-byte unit in one chunk per I/O, 64

@@ -432,7 +432,7 @@ void throughput(Env& env, uint32_t unit_bytes, uint32_t chunk, uint32_t contexts
 }
 
 void throughput_small(Env& env) { throughput(env, 512, 512, 32, 0.90); }
-void throughput_large_4k(Env& env) { throughput(env, 4096, 512, 64, 0.95); }
+void throughput_large_4k(Env& env) { throughput(env, 4096, 512, 64, 0.95, 1); }
 void throughput_large_512(Env& env) { throughput(env, 512, 512, 64, 0.88); }
 void throughput_short_io(Env& env) { throughput(env, 512, 512, 64, 0, 1); }
 
