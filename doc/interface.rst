@@ -806,8 +806,9 @@ and both builds meet them at that length. With 512-byte units the small
 build carries at least 90% of 128 bits per cycle per direction. The large
 build carries at least 95% of 256 bits per cycle per direction with 4 KiB
 units and chunks from 64 interleaved contexts, and 88% with 512-byte units.
-Shorter I/Os are limited by descriptor intake. With one 512-byte unit per
-I/O the large build carries about 80% per direction. A unit with a tail
+Shorter I/Os are limited by descriptor intake and fall below these figures,
+most in the large build (the README gives the measured figure for one
+512-byte unit per I/O). A unit with a tail
 costs its direction about one cipher latency of idle slots, because the
 recombined block goes through the cipher after the held block has left it,
 and no throughput target covers such units.
