@@ -30,6 +30,14 @@ package sj_pkg;
   localparam int FirstTweakDepth = 4;
   localparam int EgressHeaderDepth = 16;
   localparam int ScopeLatency = 4;
+  // Cycles from a beat's handshake at an ingress port to its lane issue on the
+  // path that just meets the latency target, that of a chunk's first beat,
+  // which waits for its segment
+  localparam int IngressIssueCycles = 8;
+  // Cycles a tweak job of the small build waits ahead of the resolver, so
+  // that it reaches the write lane exactly IngressIssueCycles after the
+  // bubble it asked the write port for
+  localparam int TweakSlotDelay = IngressIssueCycles - ScopeLatency - 2;
   localparam int MaxChunkBytes = 4096;
   localparam int WrappedMaxWords = 18;
   localparam int ZeroizeDrain = LaneLatency + 8;

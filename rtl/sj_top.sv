@@ -150,6 +150,7 @@ module sj_top
   logic                                            twk_seq_lane_key256;
   logic                                            seq_twk_lane_valid;
   logic           [   BlockW-1:0]                  seq_twk_lane_block;
+  logic                                            twk_ing_bubble;
   logic                                            twk_jump_valid;
   logic                                            jump_twk_ready;
   logic           [   BlockW-1:0]                  twk_jump_tweak;
@@ -269,9 +270,14 @@ module sj_top
     logic      [Lanes-1:0][BlockW-1:0] lane_seq_block;
     lane_tag_t [Lanes-1:0]             lane_seq_tag;
 
+    // The small build's write direction gives lane 0 slots to the tweak
+    // generator, in bubbles that its ingress port makes
+    localparam bit TweakSlot = (Lanes == 1) && (dir == DirEnc);
+
     sj_ingress #(
-        .Lanes (Lanes),
-        .NumCtx(NumCtx)
+        .Lanes    (Lanes),
+        .NumCtx   (NumCtx),
+        .TweakSlot(TweakSlot)
     ) u_ingress (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -281,6 +287,7 @@ module sj_top
         .s_tlast           (in_tlast[dir]),
         .s_tuser_ctx       (in_tuser_ctx[dir]),
         .s_tuser_bytes     (in_tuser_bytes[dir]),
+        .twk_ing_bubble    (twk_ing_bubble),
         .ing_ctx_hdr_valid (ing_ctx_hdr_valid[dir]),
         .ctx_ing_hdr_ready (ctx_ing_hdr_ready[dir]),
         .ing_ctx_hdr       (ing_ctx_hdr[dir]),
@@ -295,8 +302,6 @@ module sj_top
         .ing_reg_err_valid (ing_reg_err_valid[dir]),
         .ing_reg_err       (ing_reg_err[dir])
     );
-
-    localparam bit TweakSlot = (Lanes == 1) && (dir == DirEnc);
 
     sj_xts_seq #(
         .Lanes    (Lanes),
@@ -325,6 +330,7 @@ module sj_top
         .scope_seq_enable    (scope_seq_enable),
         .scope_seq_epoch     (scope_seq_epoch),
         .twk_seq_lane_valid  (TweakSlot && twk_seq_lane_valid),
+        .twk_seq_bubble      (TweakSlot && twk_ing_bubble),
         .seq_lane_valid      (seq_lane_valid),
         .seq_lane_block      (seq_lane_block),
         .seq_lane_key256     (seq_lane_key256),
@@ -525,7 +531,8 @@ module sj_top
   );
 
   sj_tweak_gen #(
-      .NumCtx(NumCtx)
+      .NumCtx   (NumCtx),
+      .TweakSlot(Lanes == 1)
   ) u_tweak_gen (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -545,6 +552,7 @@ module sj_top
       .twk_seq_lane_key256(twk_seq_lane_key256),
       .seq_twk_lane_valid (seq_twk_lane_valid),
       .seq_twk_lane_block (seq_twk_lane_block),
+      .twk_ing_bubble     (twk_ing_bubble),
       .twk_jump_valid     (twk_jump_valid),
       .jump_twk_ready     (jump_twk_ready),
       .twk_jump_tweak     (twk_jump_tweak),

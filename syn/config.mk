@@ -34,13 +34,13 @@ SJ_NumCtx_small = 64
 SJ_NumNs_small = 8
 SJ_PARAMS_sj_top = Lanes NumSlots NumCtx NumNs
 SJ_PARAMS_sj_regs = Lanes NumSlots NumCtx NumNs
-SJ_PARAMS_sj_ingress = Lanes NumCtx
+SJ_PARAMS_sj_ingress = Lanes NumCtx TweakSlot
 SJ_PARAMS_sj_ctx = NumCtx NumNs
 SJ_PARAMS_sj_egress = Lanes
 SJ_PARAMS_sj_scope = NumSlots NumNs
 SJ_PARAMS_sj_keymgr = NumSlots
 SJ_PARAMS_sj_cts = Lanes NumCtx
-SJ_PARAMS_sj_tweak_gen = NumCtx
+SJ_PARAMS_sj_tweak_gen = NumCtx TweakSlot
 SJ_PARAMS_sj_tweak_jump = TagW
 SJ_PARAMS_sj_xts_seq = Lanes NumCtx NumNs Decrypt TweakSlot
 SJ_PARAMS_sj_aes_enc_round = Round
@@ -52,7 +52,9 @@ SJ_Round_$(SJ_BUILD) = $(or $(SJ_VARIANT),1)
 SJ_TagW_$(SJ_BUILD) = 55
 
 # A sequencer is laid out one direction at a time, the write direction unless
-# the variant is dec. The small build's write direction carries the tweak slot.
+# the variant is dec. The small build's write direction carries the tweak slot,
+# and the small ingress unit is laid out as the write port, which makes the
+# tweak generator's bubbles.
 SJ_DECRYPT := $(if $(filter dec,$(SJ_VARIANT)),1,0)
 SJ_Decrypt_$(SJ_BUILD) = $(SJ_DECRYPT)
 SJ_TweakSlot_large = 0

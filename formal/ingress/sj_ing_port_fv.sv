@@ -1,5 +1,6 @@
 // Formal harness for the ingress port and chunk buffer at one lane, wired as
-// in sj_ingress, with the repacker's pops left free: every accepted beat, and
+// in sj_ingress, with the repacker's pops and the tweak generator's bubble
+// requests left free: every accepted beat, and
 // every zero beat filled in after an early tlast, reaches the window once and
 // in order with its failed and chunk-end bits, and every chunk's header
 // reaches the planner once and in order with its own context
@@ -23,6 +24,7 @@ module sj_ing_port_fv
     input logic [ChunkBytesW-1:0] s_tuser_bytes,
     input logic                   ctx_ing_hdr_ready,
     input logic [            1:0] rpk_cbuf_pop,
+    input logic                   twk_ing_bubble,
     input logic                   pick,
     input logic                   pick_fill,
     input logic [     BeatsW-1:0] pick_offset,
@@ -60,7 +62,8 @@ module sj_ing_port_fv
   end
 
   sj_ing_port #(
-      .Lanes(Lanes)
+      .Lanes    (Lanes),
+      .TweakSlot(1'b1)
   ) u_port (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -70,6 +73,7 @@ module sj_ing_port_fv
       .s_tlast          (s_tlast),
       .s_tuser_ctx      (s_tuser_ctx),
       .s_tuser_bytes    (s_tuser_bytes),
+      .twk_ing_bubble   (twk_ing_bubble),
       .cbuf_port_space  (cbuf_port_space),
       .port_cbuf_reserve(port_cbuf_reserve),
       .port_cbuf_valid  (port_cbuf_valid),
@@ -267,6 +271,7 @@ module sj_ing_port_fv
       beat_not_lost : assert (!tracking_q || track_ahead_q < held_q);
       pop_after_entry : assert (HeldW'(rpk_cbuf_pop) <= entered);
       fill_before_next_beat : assert (!s_tready || waiting_q == '0);
+      nothing_enters_in_bubble : assert (!u_port.bubble_q || !port_cbuf_reserve);
       fill_only_when_owed : assert (accept || !port_cbuf_reserve || waiting_q != '0);
 
       // Headers to the planner
@@ -435,6 +440,7 @@ module sj_ing_port_fv
       fill_beat_popped : cover (track_pop && track_failed_q && track_data_q == '0 && track_last_q);
       beat_through_ram : cover (track_pop && track_data_q != '0 && u_cbuf.read_pending_q);
       port_closed_by_headers : cover (!s_tready && !in_chunk_q && u_port.hdrq_count == 3'd4);
+      fill_held_by_bubble : cover (u_port.bubble_q && u_port.filling_q && cbuf_port_space);
       header_popped : cover (hdr_track_out && hdr_held_count_q > HdrHeldW'(2));
     end
   end

@@ -37,6 +37,7 @@ module sj_xts_seq_fv
     input logic       [ NumNs-1:0][EpochW-1:0] scope_seq_epoch,
     input logic                                twk_seq_lane_valid,
     input logic       [BlockW-1:0]             twk_seq_lane_block,
+    input logic                                twk_seq_bubble,
 
     // Stealing unit and egress
     input logic                     cts_seq_recomb_valid,
@@ -116,6 +117,7 @@ module sj_xts_seq_fv
       .scope_seq_enable    (scope_seq_enable),
       .scope_seq_epoch     (scope_seq_epoch),
       .twk_seq_lane_valid  (TweakSlot && twk_seq_lane_valid),
+      .twk_seq_bubble      (TweakSlot && twk_seq_bubble),
       .seq_lane_valid      (seq_lane_valid),
       .seq_lane_block      (seq_lane_block),
       .seq_lane_key256     (seq_lane_key256),

@@ -1,9 +1,12 @@
 // Formal harness of the tweak generator with the resolver, the key manager,
-// the lane and the jump cut to free values
+// the lane and the jump cut to free values, built as in the small build, where
+// each encryption takes the write lane in a bubble of the write port
 module sj_tweak_gen_fv
   import sj_pkg::*;
 #(
     parameter  bit Helpers  = 1'b1,
+    localparam bit TweakSlot = 1'b1,
+    localparam int SlotDelay = TweakSlot ? TweakSlotDelay : 0,
     localparam int NumCtx   = 4,
     localparam int DataW    = 8,
     localparam int FieldW   = 2,
@@ -93,6 +96,7 @@ module sj_tweak_gen_fv
   logic                       twk_seq_lane_key256;
   logic                       seq_twk_lane_valid;
   logic       [   BlockW-1:0] seq_twk_lane_block;
+  logic                       twk_ing_bubble;
 
   logic                       twk_jump_valid;
   logic                       jump_twk_ready;
@@ -115,7 +119,8 @@ module sj_tweak_gen_fv
   err_rpt_t                   twk_reg_err;
 
   sj_tweak_gen #(
-      .NumCtx(NumCtx)
+      .NumCtx   (NumCtx),
+      .TweakSlot(TweakSlot)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -135,6 +140,7 @@ module sj_tweak_gen_fv
       .twk_seq_lane_key256(twk_seq_lane_key256),
       .seq_twk_lane_valid (seq_twk_lane_valid),
       .seq_twk_lane_block (seq_twk_lane_block),
+      .twk_ing_bubble     (twk_ing_bubble),
       .twk_jump_valid     (twk_jump_valid),
       .jump_twk_ready     (jump_twk_ready),
       .twk_jump_tweak     (twk_jump_tweak),
@@ -244,7 +250,8 @@ module sj_tweak_gen_fv
   // The contract of each direction
   for (genvar dir = 0; dir < 2; dir++) begin : g_dir
     sj_tweak_contract #(
-        .Dir(dir[0])
+        .Dir      (dir[0]),
+        .TweakSlot(TweakSlot)
     ) u_contract (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -301,7 +308,7 @@ module sj_tweak_gen_fv
   localparam int FirstRingW = $clog2(FirstTweakDepth + 2);
   localparam int QueuePtrW = $clog2(TweakQueueDepth);
   localparam int FirstPtrW = $clog2(FirstTweakDepth);
-  localparam int ResultAt = ScopeLatency + 4 + LaneLatency;
+  localparam int ResultAt = SlotDelay + ScopeLatency + 4 + LaneLatency;
   localparam int Slots = 3 + FirstTweakDepth;
 
   function automatic int count_marks(input logic [ResultAt:1][2:0] stage, input int last,
@@ -428,13 +435,13 @@ module sj_tweak_gen_fv
               g_dir[dir].u_contract.stage_q, ResultAt, 0
           ) + int'(g_dir[dir].u_contract.unit_held_q));
           assert (g_dir[dir].u_contract.unit_scope_q == unit_granted - UnitRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, 1, 0
+              g_dir[dir].u_contract.stage_q, SlotDelay + 1, 0
           )));
           assert (g_dir[dir].u_contract.unit_key_q == unit_granted - UnitRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, ScopeLatency + 3, 0
+              g_dir[dir].u_contract.stage_q, SlotDelay + ScopeLatency + 3, 0
           )));
           assert (g_dir[dir].u_contract.unit_lane_q == unit_granted - UnitRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, ScopeLatency + 4, 0
+              g_dir[dir].u_contract.stage_q, SlotDelay + ScopeLatency + 4, 0
           )));
           assert (g_dir[dir].u_contract.unit_result_q == unit_granted - UnitRingW'(count_marks(
               g_dir[dir].u_contract.stage_q, ResultAt, 0
@@ -474,13 +481,13 @@ module sj_tweak_gen_fv
               g_dir[dir].u_contract.stage_q, ResultAt, 1
           ) + int'(held_first[dir]));
           assert (g_dir[dir].u_contract.first_scope_q == first_granted - FirstRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, 1, 1
+              g_dir[dir].u_contract.stage_q, SlotDelay + 1, 1
           )));
           assert (g_dir[dir].u_contract.first_key_q == first_granted - FirstRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, ScopeLatency + 3, 1
+              g_dir[dir].u_contract.stage_q, SlotDelay + ScopeLatency + 3, 1
           )));
           assert (g_dir[dir].u_contract.first_lane_q == first_granted - FirstRingW'(count_marks(
-              g_dir[dir].u_contract.stage_q, ScopeLatency + 4, 1
+              g_dir[dir].u_contract.stage_q, SlotDelay + ScopeLatency + 4, 1
           )));
           assert (g_dir[dir].u_contract.first_result_q == first_granted - FirstRingW'(count_marks(
               g_dir[dir].u_contract.stage_q, ResultAt, 1
@@ -596,12 +603,15 @@ module sj_tweak_gen_fv
 
         // Pipeline valid bits
         assert (dut.job_valid_q == g_dir[0].u_contract.stage_q[1][2]);
-        for (int stage = 0; stage < ScopeLatency + 1; stage++) begin
-          assert (dut.wait_valid_q[stage] == g_dir[0].u_contract.stage_q[stage+2][2]);
+        for (int stage = 0; stage < SlotDelay; stage++) begin
+          assert (dut.g_slot.delay_valid_q[stage] == g_dir[0].u_contract.stage_q[stage+2][2]);
         end
-        assert (dut.key_valid_q == g_dir[0].u_contract.stage_q[ScopeLatency+3][2]);
+        for (int stage = 0; stage < ScopeLatency + 1; stage++) begin
+          assert (dut.wait_valid_q[stage] == g_dir[0].u_contract.stage_q[SlotDelay+stage+2][2]);
+        end
+        assert (dut.key_valid_q == g_dir[0].u_contract.stage_q[SlotDelay+ScopeLatency+3][2]);
         for (int stage = 0; stage <= LaneLatency; stage++) begin
-          assert (dut.result_valid_q[stage] == g_dir[0].u_contract.stage_q[ScopeLatency+4+stage][2]);
+          assert (dut.result_valid_q[stage] == g_dir[0].u_contract.stage_q[SlotDelay+ScopeLatency+4+stage][2]);
         end
         assert (6'(dut.table_wr_ptr_q - dut.table_rd_ptr_q) == 6'(dut.result_valid_q[LaneLatency-1:1] != '0));
 
@@ -631,6 +641,27 @@ module sj_tweak_gen_fv
         assert (!dut.u_record_skid.skid_valid_q || dut.u_record_skid.main_valid_q);
         assert (!done_q || busy_q);
       end
+    end
+  end
+
+  // Write port bubble. Every job that goes to the resolver asked for one in
+  // the cycle after its grant, and every encryption enters the lane exactly
+  // IngressIssueCycles after the port closed for it, which is a cycle after
+  // our request.
+  logic [IngressIssueCycles:0] bubble_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bubble_past_q <= '0;
+    end else begin
+      bubble_past_q <= {bubble_past_q[IngressIssueCycles-1:0], twk_ing_bubble};
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      bubble_before_scope : assert (twk_scope_valid == bubble_past_q[SlotDelay-1]);
+      bubble_before_lane : assert (!twk_seq_lane_valid || bubble_past_q[IngressIssueCycles]);
     end
   end
 

@@ -9,7 +9,7 @@ proofs: depth 12
 covers: mode cover
 covers: depth 20
 controls: mode bmc
-controls: depth 18
+controls: depth 20
 controls: expect fail
 timeout 600
 

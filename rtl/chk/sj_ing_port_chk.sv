@@ -6,6 +6,7 @@ module sj_ing_port_chk
     input logic rst_n,
     input logic s_tready,
     input logic filling_q,
+    input logic bubble_q,
     input logic fill,
     input logic accept,
     input logic hdrq_in_valid,
@@ -20,6 +21,9 @@ module sj_ing_port_chk
 
   port_closed_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n) filling_q |-> !s_tready);
+
+  port_closed_in_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n) bubble_q |-> !port_cbuf_reserve);
 
   fill_and_accept_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill && accept));

@@ -9,6 +9,7 @@ module sj_tweak_contract
 #(
     parameter  bit Assume     = 1'b0,
     parameter  bit Dir        = 1'b0,
+    parameter  bit TweakSlot  = 1'b0,
     localparam int JumpTagW   = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW,
     localparam int UnitRingW  = $clog2(TweakQueueDepth + 2),
     localparam int FirstRingW = $clog2(FirstTweakDepth + 2)
@@ -68,7 +69,9 @@ module sj_tweak_contract
   localparam int DirIndex = int'(Dir);
   localparam int UnitDepth = 1 << UnitRingW;
   localparam int FirstDepth = 1 << FirstRingW;
-  localparam int ScopeAt = 1;
+  // The small build's jobs wait ahead of the resolver for the write port's
+  // bubble
+  localparam int ScopeAt = 1 + (TweakSlot ? TweakSlotDelay : 0);
   localparam int KeyAt = ScopeAt + ScopeLatency + 2;
   localparam int LaneAt = KeyAt + 1;
   localparam int ResultAt = LaneAt + LaneLatency;

@@ -1,6 +1,7 @@
 // Tweak generator contracts, one per direction of sj_top
 bind sj_top sj_tweak_contract #(
-    .Dir(1'b0)
+    .Dir      (1'b0),
+    .TweakSlot(Lanes == 1)
 ) u_enc_tweak_contract (
     .*,
     .grant            (u_tweak_gen.grant),
@@ -12,7 +13,8 @@ bind sj_top sj_tweak_contract #(
 );
 
 bind sj_top sj_tweak_contract #(
-    .Dir(1'b1)
+    .Dir      (1'b1),
+    .TweakSlot(Lanes == 1)
 ) u_dec_tweak_contract (
     .*,
     .grant            (u_tweak_gen.grant),

@@ -2,6 +2,7 @@
 module sj_tweak_gen_chk
   import sj_pkg::*;
 #(
+    parameter  bit TweakSlot = 1'b0,
     localparam int ReserveW = $clog2(TweakQueueDepth + 1),
     localparam int QueueCountW = $clog2(TweakQueueDepth + 1),
     localparam int FirstCountW = $clog2(FirstTweakDepth + 1)
@@ -18,6 +19,8 @@ module sj_tweak_gen_chk
     input scope_rsp_t                                    scope_twk_rsp,
     input logic                                          twk_km_rd,
     input logic       [      SlotW-1:0]                  twk_km_slot,
+    input logic                                          twk_seq_lane_valid,
+    input logic                                          twk_ing_bubble,
     input logic                                          scope_wait_valid,
     input logic                                          scope_wait_prefail,
     input logic                                          wait_valid,
@@ -198,6 +201,17 @@ module sj_tweak_gen_chk
   key_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) twk_km_rd |-> wait_valid && !wait_prefail);
 
+  // Every tweak encryption of the small build has its bubble at the write
+  // port, one cycle after our request, and the large build asks for none
+  if (TweakSlot) begin : g_bubble
+    lane_after_bubble :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      twk_seq_lane_valid |-> $past(twk_ing_bubble, IngressIssueCycles + 1));
+  end else begin : g_no_bubble
+    no_bubble :
+    assert property (@(posedge clk) disable iff (!rst_n) !twk_ing_bubble);
+  end
+
   // A result is read back LaneLatency - 1 cycles after it is written
   table_in_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,7 +305,9 @@ module sj_tweak_gen_chk
 
 endmodule
 
-bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
+bind sj_tweak_gen sj_tweak_gen_chk #(
+    .TweakSlot(TweakSlot)
+) u_tweak_gen_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .ctx_twk_req_valid (ctx_twk_req_valid),
@@ -304,6 +320,8 @@ bind sj_tweak_gen sj_tweak_gen_chk u_tweak_gen_chk (
     .scope_twk_rsp     (scope_twk_rsp),
     .twk_km_rd         (twk_km_rd),
     .twk_km_slot       (twk_km_slot),
+    .twk_seq_lane_valid(twk_seq_lane_valid),
+    .twk_ing_bubble    (twk_ing_bubble),
     .scope_wait_valid  (wait_valid_q[ScopeLatency-1]),
     .scope_wait_prefail(wait_job_q[ScopeLatency-1].prefail),
     .wait_valid        (wait_valid),

@@ -51,6 +51,7 @@ module sj_xts_seq_chk
     input logic       [       Lanes-1:0][BlockW-1:0] lane_in_block,
     input lane_tag_t  [       Lanes-1:0]             lane_in_tag,
     input logic                                      twk_seq_lane_valid,
+    input logic                                      twk_seq_bubble,
     input logic       [       Lanes-1:0]             seq_cts_valid,
     input seq_piece_t [       Lanes-1:0]             seq_cts_piece
 );
@@ -165,9 +166,22 @@ module sj_xts_seq_chk
     last_slot_q <= seq_km_slot;
   end
 
+  // The slot that a write port bubble made room for is left to the tweak
+  // encryption
+  logic [IngressIssueCycles:0] bubble_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bubble_q <= '0;
+    end else begin
+      bubble_q <= {bubble_q[IngressIssueCycles-1:0], TweakSlot && twk_seq_bubble};
+    end
+  end
+
   issue_plan_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_plan_q == (s2_valid_q && !wait_q && !recomb_fail_q && !((Lanes == 1) && last_take_q)
+        && !bubble_q[IngressIssueCycles]
         && ((last_read_q && (last_slot_q == issue_slot)) || !issue_key_wait)));
 
   recomb_plan_in_time :

@@ -4,11 +4,13 @@
 // cycle. The first beat of a chunk also registers its header, which goes to
 // the planner directly when the header queue is empty. After an early tlast
 // we insert the missing beats as failed zero beats with s_tready low, so the
-// chunk always holds the beats its byte count declares.
+// chunk always holds the beats its byte count declares. With TweakSlot set we
+// also close for one cycle whenever the tweak generator asks for a bubble.
 module sj_ing_port
   import sj_pkg::*;
 #(
     parameter int Lanes = 1,
+    parameter bit TweakSlot = 1'b0,
     localparam int BeatW = Lanes * BlockW,
     localparam int BeatBytes = BeatW / 8,
     localparam int BeatShift = $clog2(BeatBytes),
@@ -24,6 +26,9 @@ module sj_ing_port
     input  logic                   s_tlast,
     input  logic [       CtxW-1:0] s_tuser_ctx,
     input  logic [ChunkBytesW-1:0] s_tuser_bytes,
+
+    // Bubble request from the tweak generator, used when TweakSlot is set
+    input logic twk_ing_bubble,
 
     // Chunk buffer space and the registered beat
     input  logic             cbuf_port_space,
@@ -50,6 +55,7 @@ module sj_ing_port
   logic [BeatCountW-1:0] beats_left_q;
   logic reported_q;
   logic filling_q;
+  logic bubble_q;
 
   // Ingress register
   logic beat_valid_q;
@@ -89,13 +95,31 @@ module sj_ing_port
   logic chunk_end;
   logic framing_error;
 
+  // Tweak bubble. The request leaves a flop of the generator and lands in
+  // ours, so s_tready still depends on our own flops alone.
+  if (TweakSlot) begin : g_bubble
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bubble_q <= 1'b0;
+      end else begin
+        bubble_q <= twk_ing_bubble;
+      end
+    end
+  end else begin : g_no_bubble
+    logic unused_bubble;
+    assign bubble_q = 1'b0;
+    assign unused_bubble = twk_ing_bubble;
+  end
+
   // Acceptance
   assign hdr_room = (HdrCountW'(hdr_valid_q) + hdrq_count) < HdrCountW'(HeaderQueueDepth);
   // The port is closed while rst_n is low and open in the first cycle after
   // it, so the reset input gates s_tready directly
-  assign s_tready = rst_n && !filling_q && cbuf_port_space && (in_chunk_q || hdr_room);
+  assign s_tready = rst_n && !filling_q && !bubble_q && cbuf_port_space && (in_chunk_q || hdr_room);
   assign accept = s_tvalid && s_tready;
-  assign fill = filling_q && cbuf_port_space;
+  // A zero beat inserted in the bubble would meet the tweak encryption at
+  // lane 0 just like a taken beat, so the fill waits as well
+  assign fill = filling_q && !bubble_q && cbuf_port_space;
   assign port_cbuf_reserve = accept || fill;
 
   // Framing checks of the beat at the port

@@ -3,9 +3,10 @@
 module sj_ingress
   import sj_pkg::*;
 #(
-    parameter  int Lanes  = 1,
-    parameter  int NumCtx = 64,
-    localparam int BeatW  = Lanes * BlockW
+    parameter  int Lanes     = 1,
+    parameter  int NumCtx    = 64,
+    parameter  bit TweakSlot = 1'b0,
+    localparam int BeatW     = Lanes * BlockW
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,9 @@ module sj_ingress
     input  logic                   s_tlast,
     input  logic [       CtxW-1:0] s_tuser_ctx,
     input  logic [ChunkBytesW-1:0] s_tuser_bytes,
+
+    // Bubble request from the tweak generator, used when TweakSlot is set
+    input logic twk_ing_bubble,
 
     // Chunk headers to the planner
     output logic       ing_ctx_hdr_valid,
@@ -57,7 +61,8 @@ module sj_ingress
   logic [1:0] rpk_cbuf_pop;
 
   sj_ing_port #(
-      .Lanes(Lanes)
+      .Lanes    (Lanes),
+      .TweakSlot(TweakSlot)
   ) u_port (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -67,6 +72,7 @@ module sj_ingress
       .s_tlast          (s_tlast),
       .s_tuser_ctx      (s_tuser_ctx),
       .s_tuser_bytes    (s_tuser_bytes),
+      .twk_ing_bubble   (twk_ing_bubble),
       .cbuf_port_space  (cbuf_port_space),
       .port_cbuf_reserve(port_cbuf_reserve),
       .port_cbuf_valid  (port_cbuf_valid),

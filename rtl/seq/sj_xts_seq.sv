@@ -44,8 +44,10 @@ module sj_xts_seq
     input logic [NumNs-1:0]             scope_seq_enable,
     input logic [NumNs-1:0][EpochW-1:0] scope_seq_epoch,
 
-    // A tweak encryption takes lane 0 in this cycle, used when TweakSlot is set
+    // A tweak encryption takes lane 0 in this cycle, and a write port bubble
+    // makes room for one, both used when TweakSlot is set
     input logic twk_seq_lane_valid,
+    input logic twk_seq_bubble,
 
     // Lane requests and results
     output logic      [Lanes-1:0]             seq_lane_valid,
@@ -146,6 +148,7 @@ module sj_xts_seq
   logic beat_key_wait;
 
   logic lane_taken;
+  logic slot_next;
   logic issue_plan_q;
   logic [Lanes-1:0] lane_valid_q;
   lane_req_t lane0_req_d;
@@ -400,9 +403,10 @@ module sj_xts_seq
   // logic and leave from flops, to keep the unit's output paths short. The
   // key answers at the lane inputs one cycle after its read, so stage 2
   // issues only when last cycle's read was of its slot. We assume that a
-  // planned issue goes ahead. A tweak encryption that takes the lane instead
-  // can cost a second cycle, when the group behind needs another slot and
-  // stage 2 reads its key again.
+  // planned issue goes ahead. A tweak encryption that takes the lane instead,
+  // without the bubble ahead of it that the generator always asks for, can
+  // cost a second cycle, when the group behind needs another slot and stage
+  // 2 reads its key again.
   assign load_s2 = advance && s1_valid_q;
   assign s1_valid_d = advance ? accept : s1_valid_q;
   assign s2_valid_d = advance ? s1_valid_q : s2_valid_q;
@@ -415,12 +419,36 @@ module sj_xts_seq
   assign s2_key_here_d = km_rd_q && (load_s2 ? (seq_km_slot == s2_d.slot)
       : (seq_km_slot == s2_q.slot));
 
+  // Tweak slot ahead. A bubble asked for at the write port in cycle t leaves
+  // lane 0 to a tweak encryption in cycle t + 1 + IngressIssueCycles, and we
+  // plan no issue into that cycle. A group that would have issued there runs
+  // at least a cycle ahead of the latency target, which the wait costs it,
+  // whereas losing the lane after a planned issue could cost it two.
+  // Groups at the target have a free cycle there, made by the bubble.
+  if (TweakSlot) begin : g_slot_next
+    logic [IngressIssueCycles-1:0] bubble_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bubble_q <= '0;
+      end else begin
+        bubble_q <= {bubble_q[IngressIssueCycles-2:0], twk_seq_bubble};
+      end
+    end
+
+    assign slot_next = bubble_q[IngressIssueCycles-1];
+  end else begin : g_no_slot_next
+    logic unused_bubble;
+    assign slot_next = 1'b0;
+    assign unused_bubble = twk_seq_bubble;
+  end
+
   // A recombined block is only held while its tail waits, and then stage 0
   // keeps a credit back for it, so a credit is free next cycle exactly when
   // one is held or returned now
   assign credit_free_d = (credit_q != '0) || (eg_seq_credit != '0) || cts_seq_credit;
 
-  assign issue_plan_d = s2_valid_d && !wait_d && !gap_d && !recomb_key_fail
+  assign issue_plan_d = s2_valid_d && !wait_d && !gap_d && !recomb_key_fail && !slot_next
       && (s2_key_here_d || !s2_key_wait_d);
 
   // While a tail waits we read its unit's key in every cycle, so that it is

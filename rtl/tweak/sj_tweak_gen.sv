@@ -6,11 +6,14 @@
 // first-tweak queue. A first tweak with a starting block j above 0 is then
 // multiplied by alpha^j in the jump, and every first tweak is written into the
 // tweak record in request order. The lane and the jump sit beside us in sj_top.
+// With TweakSlot set (small build) the encryption takes lane 0 of the write
+// direction in a one-cycle bubble that we ask the write port for.
 module sj_tweak_gen
   import sj_pkg::*;
 #(
-    parameter  int NumCtx   = 64,
-    localparam int JumpTagW = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW
+    parameter  int NumCtx    = 64,
+    parameter  bit TweakSlot = 1'b0,
+    localparam int JumpTagW  = $bits(dir_e) + CtxW + SlotW + GenW + 1 + NsW + EpochW
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +41,9 @@ module sj_tweak_gen
     output logic              twk_seq_lane_key256,
     input  logic              seq_twk_lane_valid,
     input  logic [BlockW-1:0] seq_twk_lane_block,
+
+    // Write port bubble, used when TweakSlot is set
+    output logic twk_ing_bubble,
 
     // Alpha jump
     output logic                 twk_jump_valid,
@@ -226,11 +232,58 @@ module sj_tweak_gen
     end
   end
 
+  // Write port bubble (small build). We ask for it in the grant cycle and
+  // the port registers the request, and the job then waits TweakSlotDelay
+  // cycles ahead of the resolver, so that it reaches lane 0 exactly
+  // IngressIssueCycles after the bubble. A beat taken before the bubble has
+  // been issued by then and one taken after it comes after us. A job that
+  // fails on its scope or slot leaves its bubble unused.
+  logic ask_valid;
+  job_t ask_job;
+
+  if (TweakSlot) begin : g_slot
+    logic                      bubble_q;
+    logic [TweakSlotDelay-1:0] delay_valid_q;
+    job_t                      delay_job_q   [TweakSlotDelay];
+
+    if (TweakSlotDelay < 1) begin : g_delay_check
+      $error("the write port's bubble comes too late for the tweak pipeline");
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bubble_q      <= 1'b0;
+        delay_valid_q <= '0;
+      end else begin
+        bubble_q <= (grant != '0) && !granted_req.fail;
+        delay_valid_q[0] <= job_valid_q;
+        for (int stage = 1; stage < TweakSlotDelay; stage++) begin
+          delay_valid_q[stage] <= delay_valid_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      delay_job_q[0] <= job_q;
+      for (int stage = 1; stage < TweakSlotDelay; stage++) begin
+        delay_job_q[stage] <= delay_job_q[stage-1];
+      end
+    end
+
+    assign twk_ing_bubble = bubble_q;
+    assign ask_valid = delay_valid_q[TweakSlotDelay-1];
+    assign ask_job = delay_job_q[TweakSlotDelay-1];
+  end else begin : g_no_slot
+    assign twk_ing_bubble = 1'b0;
+    assign ask_valid = job_valid_q;
+    assign ask_job = job_q;
+  end
+
   // A request that arrives failed skips the scope, the key and the cipher
-  assign twk_scope_valid = job_valid_q && !job_q.prefail;
-  assign twk_scope_req.ns = job_q.ns;
-  assign twk_scope_req.epoch = job_q.epoch;
-  assign twk_scope_req.unit = job_q.unit;
+  assign twk_scope_valid = ask_valid && !ask_job.prefail;
+  assign twk_scope_req.ns = ask_job.ns;
+  assign twk_scope_req.epoch = ask_job.epoch;
+  assign twk_scope_req.unit = ask_job.unit;
 
   // Jobs wait beside the resolver and its response register
   localparam int WaitDepth = ScopeLatency + 1;
@@ -244,12 +297,12 @@ module sj_tweak_gen
     if (!rst_n) begin
       wait_valid_q <= '0;
     end else begin
-      wait_valid_q <= {wait_valid_q[WaitDepth-2:0], job_valid_q};
+      wait_valid_q <= {wait_valid_q[WaitDepth-2:0], ask_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    wait_job_q[0] <= job_q;
+    wait_job_q[0] <= ask_job;
     for (int stage = 1; stage < WaitDepth; stage++) begin
       wait_job_q[stage] <= wait_job_q[stage-1];
     end

@@ -1,5 +1,6 @@
 -GLanes=1
 -GNumCtx=64
+-GTweakSlot=1
 rtl/sj_pkg.sv
 rtl/common/sj_ram_1r1w.sv
 rtl/common/sj_fifo.sv

@@ -26,6 +26,12 @@ constexpr int kBeatBytes = kLanes * 16;
 #define INGRESS_TB_NUM_CTX 64
 #endif
 constexpr int kNumCtx = INGRESS_TB_NUM_CTX;
+// The one-lane build is the small build's write port, which makes the tweak
+// generator's bubbles
+#ifndef INGRESS_TB_TWEAK_SLOT
+#define INGRESS_TB_TWEAK_SLOT 1
+#endif
+constexpr bool kTweakSlot = INGRESS_TB_TWEAK_SLOT;
 constexpr int kCtxIds = 256;
 constexpr int kMaxChunkBytes = 4096;
 constexpr int kErrFraming = 10;
@@ -128,6 +134,7 @@ struct Options {
   uint64_t out_stall_until = 0;
   bool simple_plan = false;
   int unit_bytes = 0;
+  int bubble_percent = 0;
 };
 
 class Harness {
@@ -150,6 +157,7 @@ class Harness {
   bool host_presenting_ = false;
   bool after_reset_ = false;
   uint64_t beats_after_reset_ = 0;
+  bool bubble_last_ = false;
   uint64_t next_chunk_id_ = 1;
 
   // Planner side
@@ -189,6 +197,7 @@ class Harness {
   uint64_t tail_pieces_ = 0;
   uint64_t out_last_pieces_ = 0;
   uint64_t carry_only_segments_ = 0;
+  uint64_t bubble_stalls_ = 0;
 
   uint64_t rand(uint64_t bound) { return bound ? rng_() % bound : 0; }
   bool coin(int percent) { return static_cast<int>(rng_() % 100) < percent; }
@@ -231,6 +240,7 @@ inline void Harness::reset(int cycles) {
     top_.ctx_ing_hdr_ready = coin(50);
     top_.ctx_ing_seg_valid = coin(50);
     top_.seq_ing_ready = coin(50);
+    top_.twk_ing_bubble = coin(50);
     top_.eval();
     if (top_.s_tready || top_.ing_ctx_seg_ready || top_.ing_ctx_hdr_valid || top_.ing_seq_valid ||
         top_.ing_reg_err_valid) {
@@ -257,7 +267,9 @@ inline void Harness::reset(int cycles) {
   std::fill(held_.begin(), held_.end(), false);
   hdr_held_ = false;
   out_held_ = false;
+  bubble_last_ = false;
   top_.s_tvalid = 0;
+  top_.twk_ing_bubble = 0;
   top_.ctx_ing_seg_valid = 0;
   last_progress_ = cycle_;
   after_reset_ = true;
@@ -676,6 +688,10 @@ inline bool Harness::step() {
 
   // Sequencer
   top_.seq_ing_ready = cycle_ >= opt_.out_stall_until && coin(opt_.out_ready_percent);
+
+  // Tweak generator
+  const bool bubble = coin(opt_.bubble_percent);
+  top_.twk_ing_bubble = bubble;
   top_.eval();
 
   if (first_after_reset) {
@@ -683,6 +699,14 @@ inline bool Harness::step() {
     if (top_.s_tvalid) beats_after_reset_++;
     checks_++;
   }
+
+  // A bubble asked for last cycle closes the port in this one
+  if (kTweakSlot && bubble_last_) {
+    if (top_.s_tready) fail("s_tready high in a tweak bubble");
+    if (top_.s_tvalid) bubble_stalls_++;
+    checks_++;
+  }
+  bubble_last_ = bubble;
 
   // Held outputs must not change
   uint32_t hdr_now = top_.ing_ctx_hdr;
@@ -890,6 +914,7 @@ inline int Harness::phase_carry_interleave() {
 inline int Harness::phase_framing() {
   opt_ = Options{};
   opt_.plan_delay_max = 2;
+  opt_.bubble_percent = 20;
   const Framing cases[] = {Framing::kBadBytes,    Framing::kEarlyLast, Framing::kMissingLast,
                            Framing::kSideband,    Framing::kSidebandEarly, Framing::kNormal};
   uint64_t errors_before = error_count_;
@@ -917,6 +942,7 @@ inline int Harness::phase_framing() {
 
 inline int Harness::phase_random(int chunks, const std::vector<int>& contexts) {
   opt_ = Options{};
+  opt_.bubble_percent = static_cast<int>(rand(15));
   opt_.valid_percent = 40 + static_cast<int>(rand(61));
   opt_.hdr_ready_percent = 30 + static_cast<int>(rand(71));
   opt_.seg_valid_percent = 30 + static_cast<int>(rand(71));
@@ -935,6 +961,7 @@ inline int Harness::phase_random(int chunks, const std::vector<int>& contexts) {
 inline int Harness::phase_reset_in_traffic() {
   for (int round = 0; round < 6; round++) {
     opt_ = Options{};
+    opt_.bubble_percent = 10;
     std::vector<int> contexts = {1, 2, 3};
     for (int i = 0; i < 40; i++) add_random_chunk(contexts);
     int cycles = 50 + static_cast<int>(rand(400));
@@ -986,7 +1013,7 @@ inline int Harness::run() {
 
   if (carried_pieces_ == 0 || failed_pieces_ == 0 || short_pieces_ == 0 || held_cycles_ == 0 ||
       framing_chunks_ == 0 || beats_after_reset_ == 0 || hold_pieces_ == 0 || tail_pieces_ == 0 ||
-      out_last_pieces_ == 0 || carry_only_segments_ == 0) {
+      out_last_pieces_ == 0 || carry_only_segments_ == 0 || (kTweakSlot && bubble_stalls_ == 0)) {
     std::printf("FAIL ingress: coverage hole (carried %llu failed %llu short %llu held %llu)\n",
                 static_cast<unsigned long long>(carried_pieces_),
                 static_cast<unsigned long long>(failed_pieces_),
@@ -1000,11 +1027,12 @@ inline int Harness::run() {
               static_cast<unsigned long long>(failed_pieces_),
               static_cast<unsigned long long>(short_pieces_),
               static_cast<unsigned long long>(framing_chunks_));
-  std::printf("cover: %llu held, %llu tails, %llu out_last, %llu carry-only segments\n",
+  std::printf("cover: %llu held, %llu tails, %llu out_last, %llu carry-only segments, %llu beats held by a bubble\n",
               static_cast<unsigned long long>(hold_pieces_),
               static_cast<unsigned long long>(tail_pieces_),
               static_cast<unsigned long long>(out_last_pieces_),
-              static_cast<unsigned long long>(carry_only_segments_));
+              static_cast<unsigned long long>(carry_only_segments_),
+              static_cast<unsigned long long>(bubble_stalls_));
   std::printf("PASS ingress%s (%llu checks)\n", kLanes == 2 ? "_l2" : "",
               static_cast<unsigned long long>(checks_));
   return 0;

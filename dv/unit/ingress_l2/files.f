@@ -1,3 +1,4 @@
 -f dv/unit/ingress/files.f
 -GLanes=2
 -GNumCtx=256
+-GTweakSlot=0

@@ -28,6 +28,10 @@ constexpr int kDuts = 2;
 constexpr int kLaneLatency = 28;
 constexpr int kLatency = 31;  // group leaving its skid to seq_cts_valid
 constexpr int kRecombLatency = 29;  // recombined block leaving its register to seq_cts_valid
+// A write port bubble asked for in cycle t leaves lane 0 to a tweak encryption
+// in cycle t + 9, one cycle in the port's register and 8 from the port to the
+// lane
+constexpr int kBubbleLead = 9;
 constexpr int kEgressDepth = 80;
 constexpr int kSlots = 32;
 constexpr int kErrUnitRange = 4;
@@ -383,6 +387,10 @@ class Env {
         "held back by the tweak slot %ld\n",
         dut_, stat_holds_, stat_tails_, stat_pair_group_, stat_pair_chunks_, stat_recombs_,
         stat_recomb_failed_, stat_recomb_key_fail_, stat_tweak_meets_recomb_);
+    if (tweak_slot_) {
+      std::printf("  dut %d: write port bubbles %ld, groups held for a bubble's slot alone %ld\n", dut_,
+                  stat_bubbles_, stat_slot_holds_);
+    }
   }
 
   // Stealing cases every run must reach
@@ -391,6 +399,7 @@ class Env {
     if (lanes_ > 1 && stat_pair_group_ == 0) return "no tail beside its held block";
     if (stat_recomb_key_fail_ == 0) return "no recombined block failed its key check";
     if (tweak_slot_ && stat_tweak_meets_recomb_ == 0) return "no tweak slot request met a recombined block";
+    if (tweak_slot_ && stat_slot_holds_ == 0) return "no group waited for a bubble's slot alone";
     return "";
   }
 
@@ -415,6 +424,9 @@ class Env {
     entries_inside_.clear();
     recomb_held_ = Offer{};
     tl_last_ = false;
+    slot_due_.clear();
+    bubble_tweak_due_.clear();
+    slot_now_ = false;
     credit_ = kEgressDepth;
     held_ = 0;
     key_read_ = false;
@@ -438,10 +450,13 @@ class Env {
     }
     set_bits(top.credit, 2 * dut_, 2, 0);
     set_bits(top.tl_valid, dut_, 1, 0);
+    set_bits(top.bubble, dut_, 1, 0);
     set_bits(top.recomb_valid, dut_, 1, 0);
     set_bits(top.cts_credit, dut_, 1, 0);
     tl_last_ = tl_driven_;
     tl_driven_ = false;
+    slot_now_ = !slot_due_.empty() && slot_due_.front() == cycle;
+    if (slot_now_) slot_due_.pop_front();
     credit_returned_ = 0;
     offer_driven_ = false;
     if (in_reset) {
@@ -538,10 +553,25 @@ class Env {
     credit_returned_ += returned;
     held_ -= returned;
 
-    // Tweak slot requests, which only the small encrypt sequencer takes
+    // Write port bubbles, which only the small encrypt sequencer sees. Most
+    // are followed by a tweak encryption in the slot they make room for, the
+    // others stand for a tweak job that failed on its scope or slot.
+    bool bubble_tweak = !bubble_tweak_due_.empty() && bubble_tweak_due_.front() == cycle;
+    if (bubble_tweak) bubble_tweak_due_.pop_front();
+    if (tweak_slot_ && !stop_ && static_cast<int>(rng_() % 1000) < phase_.tweak_slot_rate) {
+      set_bits(top.bubble, dut_, 1, 1);
+      slot_due_.push_back(cycle + kBubbleLead);
+      if (coin(80)) bubble_tweak_due_.push_back(cycle + kBubbleLead);
+      stat_bubbles_++;
+    }
+
+    // Tweak slot requests, which only the small encrypt sequencer takes. Those
+    // without a bubble ahead of them check that the sequencer copes with a
+    // lane taken at any time.
     int rate = tweak_slot_ ? phase_.tweak_slot_rate : 100;
-    if (burst_left_ > 0 || static_cast<int>(rng_() % 1000) < rate) {
-      if (burst_left_ > 0) {
+    if (bubble_tweak || burst_left_ > 0 || static_cast<int>(rng_() % 1000) < rate) {
+      if (bubble_tweak) {
+      } else if (burst_left_ > 0) {
         burst_left_--;
       } else if (coin(10)) {
         burst_left_ = static_cast<int>(rng_() % 5);
@@ -565,6 +595,7 @@ class Env {
 
   void count_tweak_slot() {
     tl_count_.push_back((tl_count_.empty() ? 0 : tl_count_.back()) + (tl_driven_ && tweak_slot_));
+    slot_count_.push_back((slot_count_.empty() ? 0 : slot_count_.back()) + (slot_now_ && tweak_slot_));
   }
 
   // Cycles in which a tail or its recombined block may hold the issue stage
@@ -608,13 +639,15 @@ class Env {
     }
 
     // Take against credits, tweaks and the tweak slot. A tweak request can
-    // hold the group behind it for one more cycle while its key is read again.
+    // hold the group behind it for one more cycle while its key is read again,
+    // and the slot a bubble made room for holds it for that cycle.
     if (!inside_.empty()) {
       const Group& group = inside_.front();
       bool may = credit_ >= group.count && (!group.tq_pop || !entries_inside_.empty());
-      bool must = may && !(tweak_slot_ && (tl_driven_ || tl_last_)) && steal_waits_ == 0 &&
+      bool must = may && !(tweak_slot_ && (tl_driven_ || tl_last_ || slot_now_)) && steal_waits_ == 0 &&
                   cycle > block_until_;
       if (take && !may) return fail(cycle, "group taken without a credit or tweak");
+      if (may && !take && slot_now_ && !tl_driven_ && !tl_last_) stat_slot_holds_++;
       if (must && !take) {
         char text[120];
         std::snprintf(text, sizeof text,
@@ -716,7 +749,9 @@ class Env {
           return fail(cycle, text);
         }
       } else {
-        long slack = tweak_slot_ ? 2 * (tl_count_[cycle] - tl_count_[expect.accept_cycle]) : 0;
+        long slack = tweak_slot_ ? 2 * (tl_count_[cycle] - tl_count_[expect.accept_cycle])
+                                       + slot_count_[cycle] - slot_count_[expect.accept_cycle]
+                                 : 0;
         slack += steal_count_[cycle] - steal_count_[expect.accept_cycle];
         if (latency > kLatency) stat_delayed_++;
         if (latency < kLatency || latency > kLatency + slack) {
@@ -1505,6 +1540,12 @@ class Env {
   std::deque<TweakRequest> tweak_requests_;
   std::deque<long> credit_due_;
   std::vector<long> tl_count_;
+  std::vector<long> slot_count_;
+  std::deque<long> slot_due_;
+  std::deque<long> bubble_tweak_due_;
+  bool slot_now_ = false;
+  long stat_bubbles_ = 0;
+  long stat_slot_holds_ = 0;
 
   bool presenting_ = false;
   bool tq_driven_ = false;

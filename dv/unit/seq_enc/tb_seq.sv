@@ -61,6 +61,7 @@ module tb_seq
     input logic [1:0][31:0][EpochW-1:0] scope_epoch,
 
     input  logic [1:0]             tl_valid,
+    input  logic [1:0]             bubble,
     input  logic [1:0][BlockW-1:0] tl_block,
     input  logic [1:0][  KeyW-1:0] tl_key,
     input  logic [1:0]             tl_key256,
@@ -221,6 +222,7 @@ module tb_seq
         .scope_seq_enable    (scope_enable[dut][NumNs-1:0]),
         .scope_seq_epoch     (scope_epoch[dut][NumNs-1:0]),
         .twk_seq_lane_valid  (TweakSlot && tl_valid[dut]),
+        .twk_seq_bubble      (TweakSlot && bubble[dut]),
         .seq_lane_valid      (seq_lane_valid),
         .seq_lane_block      (seq_lane_block),
         .seq_lane_key256     (seq_lane_key256),

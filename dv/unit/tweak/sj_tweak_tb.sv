@@ -1,9 +1,11 @@
 // Tweak generator testbench top. The first generator is wired as in the small
 // build, to a real encrypt lane that also carries data blocks, as the
-// sequencer's write lane does. A second one is wired as in the large build,
-// with a lane of its own, and runs beside it on the same inputs. Any
-// difference in their outputs raises mismatch. Each has its own jump, placed
-// beside it as in sj_top.
+// sequencer's write lane does. A second one with the same parameters has a
+// lane of its own, as in the large build, and runs beside it on the same
+// inputs. Any difference in their outputs raises mismatch. Each has its own
+// jump, placed beside it as in sj_top. The large build's generator waits no
+// cycles for a write port bubble, so it cannot run in step with the first and
+// is covered by the top-level tests of that build.
 module sj_tweak_tb
   import sj_pkg::*;
 (
@@ -47,6 +49,7 @@ module sj_tweak_tb
     input  logic              data_valid,
     input  logic [BlockW-1:0] data_block,
     output logic              lane_tweak,
+    output logic              bubble,
 
     output logic [1:0]               tq_valid,
     input  logic [1:0]               tq_ready,
@@ -124,6 +127,7 @@ module sj_tweak_tb
   logic           [BlockW-1:0]             gen_lane_block      [2];
   logic           [  KeyW-1:0]             gen_lane_key        [2];
   logic           [       1:0]             gen_lane_key256;
+  logic           [       1:0]             gen_bubble;
   logic           [       1:0]             gen_tq_valid        [2];
   tweak_ent_t     [       1:0]             gen_tq              [2];
   logic           [       1:0]             gen_init_valid      [2];
@@ -186,7 +190,8 @@ module sj_tweak_tb
     logic [ JumpTagW-1:0] jump_twk_tag;
 
     sj_tweak_gen #(
-        .NumCtx(64)
+        .NumCtx   (64),
+        .TweakSlot(1'b1)
     ) u_tweak_gen (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -206,6 +211,7 @@ module sj_tweak_tb
         .twk_seq_lane_key256(gen_lane_key256[build]),
         .seq_twk_lane_valid (gen_lane_out_valid[build]),
         .seq_twk_lane_block (gen_lane_out_block[build]),
+        .twk_ing_bubble     (gen_bubble[build]),
         .twk_jump_valid     (twk_jump_valid),
         .jump_twk_ready     (jump_twk_ready),
         .twk_jump_tweak     (twk_jump_tweak),
@@ -284,6 +290,7 @@ module sj_tweak_tb
   );
 
   assign lane_tweak = gen_lane_valid[0];
+  assign bubble = gen_bubble[0];
   assign req_ready = gen_ready[0];
   assign busy = gen_busy[0];
   assign done = gen_done[0];
@@ -325,6 +332,7 @@ module sj_tweak_tb
         (gen_km_rd[0] && gen_km_slot[0] != gen_km_slot[1]) ||
         (gen_tq_valid[0] != gen_tq_valid[1]) || (gen_init_valid[0] != gen_init_valid[1]) ||
         (gen_setup_done[0] != gen_setup_done[1]) || (gen_lane_valid[0] != gen_lane_valid[1]) ||
+        (gen_bubble[0] != gen_bubble[1]) ||
         (gen_busy[0] != gen_busy[1]) || (gen_done[0] != gen_done[1]) ||
         (gen_err_valid[0] != gen_err_valid[1]) || (gen_err_valid[0] && gen_err[0] != gen_err[1]);
     for (int dir = 0; dir < 2; dir++) begin

@@ -31,12 +31,19 @@ constexpr int kFirstDepth = 4;
 constexpr int kRequesters = 3;
 constexpr int kIntake = 2;
 
-// Cycles after the grant: the resolver takes the request, the K_T read is
-// presented from the registered scope response, and the result is at the head
-// of an empty queue
-constexpr uint64_t kScopeCycle = 1;
+// Cycles after the grant: the write port bubble is asked for, the resolver
+// takes the request after the wait for that bubble, the K_T read is presented
+// from the registered scope response, the job enters the lane, and the result
+// is at the head of an empty queue. The lane issue follows the bubble at the
+// port, a cycle after the request, by the 8 cycles of the write port's path
+// to the lane.
+constexpr uint64_t kBubbleCycle = 1;
+constexpr uint64_t kSlotDelay = 2;
+constexpr uint64_t kScopeCycle = 1 + kSlotDelay;
 constexpr uint64_t kKeyCycle = kScopeCycle + 4 + 1;
-constexpr uint64_t kVisibleCycle = kKeyCycle + 1 + 1 + 28 + 1;
+constexpr uint64_t kLaneCycle = kKeyCycle + 2;
+constexpr uint64_t kVisibleCycle = kLaneCycle + 28 + 1;
+static_assert(kLaneCycle == kBubbleCycle + 1 + 8, "the lane issue must meet the write port's bubble");
 
 // The jump returns 3 + 5 * popcount(j) cycles after it takes the queue head,
 // and takes the next head in the cycle after the record skid takes its result.
@@ -229,7 +236,7 @@ class Bench {
       top_->clk = 0;
       top_->eval();
       if (top_->tq_valid || top_->init_valid || top_->km_rd || top_->busy || top_->done || top_->setup_done ||
-          top_->lane_tweak || top_->err_valid) {
+          top_->lane_tweak || top_->bubble || top_->err_valid) {
         fail("outputs active in reset");
       }
       // The request skids are empty in reset, so every ready is high
@@ -241,6 +248,7 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 1;
     jobs_.clear();
+    bubbles_ = 0;
     for (auto& queue : queues_) queue.clear();
     firsts_.clear();
     records_.clear();
@@ -428,7 +436,7 @@ class Bench {
     const uint32_t last = blocks - 1;
     switch (below(4)) {
       case 0: return static_cast<uint32_t>(1 + below(std::min<uint32_t>(last, 64)));
-      case 1: return last - static_cast<uint32_t>(below(std::min<uint32_t>(last, 4)));
+      case 1: return last - static_cast<uint32_t>(below(std::min<uint32_t>(last, 2)));
       default: return static_cast<uint32_t>(1 + below(last));
     }
   }
@@ -593,11 +601,26 @@ class Bench {
       }
     }
 
-    // Resolution uses the namespace table of the cycle after the grant
+    // Resolution uses the namespace table of the cycle the resolver takes the
+    // request
     for (Job& job : jobs_) {
       if (job.grant + kScopeCycle == cycle && !job.req.fail) {
         job.scope = model_.resolve(job.req.ns, job.req.epoch, job.req.unit);
       }
+    }
+
+    // A bubble for every job that is not failed on arrival, and a tweak
+    // encryption in the write lane only where a bubble was asked for
+    bool bubble_expected = false;
+    for (const Job& job : jobs_) {
+      if (job.grant + kBubbleCycle == cycle && !job.req.fail) bubble_expected = true;
+    }
+    if (t->bubble != bubble_expected) {
+      fail("write port bubble %d, expected %d (cycle %llu)", t->bubble, bubble_expected, ull(cycle));
+    }
+    bubbles_ = (bubbles_ << 1) | uint64_t(t->bubble);
+    if (t->lane_tweak && !((bubbles_ >> (kLaneCycle - kBubbleCycle)) & 1)) {
+      fail("tweak encryption in the write lane without its bubble (cycle %llu)", ull(cycle));
     }
 
     // K_T read
@@ -879,6 +902,7 @@ class Bench {
   uint32_t tq_ready_[2] = {0, 0};
   uint32_t init_ready_[2] = {0, 0};
   bool data_valid_ = false;
+  uint64_t bubbles_ = 0;
 
   bool command_pending_ = false;
   bool command_strobe_ = false;
