@@ -2,7 +2,7 @@
 module sj_tweak_gen_chk
   import sj_pkg::*;
 #(
-    parameter  bit TweakSlot = 1'b0,
+    parameter bit TweakSlot = 1'b0,
     localparam int ReserveW = $clog2(TweakQueueDepth + 1),
     localparam int QueueCountW = $clog2(TweakQueueDepth + 1),
     localparam int FirstCountW = $clog2(FirstTweakDepth + 1)
@@ -205,8 +205,9 @@ module sj_tweak_gen_chk
   // port, one cycle after our request, and the large build asks for none
   if (TweakSlot) begin : g_bubble
     lane_after_bubble :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      twk_seq_lane_valid |-> $past(twk_ing_bubble, IngressIssueCycles + 1));
+    assert property (@(posedge clk) disable iff (!rst_n) twk_seq_lane_valid |-> $past(
+        twk_ing_bubble, IngressIssueCycles + 1
+    ));
   end else begin : g_no_bubble
     no_bubble :
     assert property (@(posedge clk) disable iff (!rst_n) !twk_ing_bubble);
