@@ -383,9 +383,9 @@ Tweaks
 
 Every tweak request goes through one pipeline: the scope resolver gives the
 slot for (namespace, epoch, N), the K_T RAM is read, and E_KT(N) is computed.
-In the small build the encryption takes a slot in the write lane, and tweak
-requests have priority there. In the large build it takes a dedicated
-encrypt lane. Unit tweaks enter the tweak queue of their direction. First
+In the small build the encryption takes a slot in lane 0 of the write
+direction, which the write port keeps free with a one-cycle bubble. In the
+large build it takes a dedicated encrypt lane. Unit tweaks enter the tweak queue of their direction. First
 tweaks enter the first-tweak queue and are then written into the tweak
 record.
 
@@ -402,7 +402,13 @@ chunk header straight from the registered first beat when the four-entry
 header queue is empty. The chunk buffer (``sj_ing_cbuf``) is a 64-entry 1R1W
 RAM ring in front of a three-beat flop window. A beat bypasses the RAM when it
 is empty, so with an idle engine a beat reaches the repacker two cycles after
-it is accepted, and ``s_tready`` counts every beat not yet consumed.
+it is accepted, and ``s_tready`` counts every beat not yet consumed. The
+small build's write port also closes for one cycle whenever the tweak
+generator asks for a bubble (``twk_ing_bubble``). The request leaves a flop
+of the generator and the port registers it, so ``s_tready`` is low in the
+cycle after the request and still depends on the port's own flops only. Zero
+beats filled in after an early ``tlast`` wait through the bubble as well,
+because they take lane 0 like any other beat.
 
 The repacker (``sj_repack``) holds one segment and emits one group of
 ``Lanes`` x 16 stream bytes per cycle. Each group is one funnel shift of the
@@ -569,10 +575,32 @@ straight to the arbiter, so a request that finds room is granted in the
 cycle of its handshake, and one that does not waits in the skid. A granted
 request goes through the resolver, a register on the resolver's response,
 the K_T read and one encryption in the write lane (or in its own lane in the
-large build), and reaches the head of its queue 37 cycles after the grant.
-We register the resolver's response because the generator and the resolver
-are laid out apart, and a path from the resolver's output straight to the
-key manager's read port would have to cross both units in one cycle.
+large build), and reaches the head of its queue 39 cycles after the grant in
+the small build and 37 in the large build. We register the resolver's
+response because the generator and the resolver are laid out apart, and a
+path from the resolver's output straight to the key manager's read port
+would have to cross both units in one cycle.
+
+In the small build every encryption takes lane 0 of the write direction in
+a slot that the write port keeps free. In the cycle after the grant of a
+request that did not arrive failed, the generator raises ``twk_ing_bubble``
+from a flop. The port registers it and closes for one cycle, and the job
+waits two cycles (``TweakSlotDelay``) ahead of the resolver, so that it
+enters lane 0 exactly 8 cycles (``IngressIssueCycles``) after the port's
+bubble. Eight cycles is the path of a block that just meets the 40-cycle
+latency, which is that of a chunk's first beat: taken in cycle ``t``, it
+waits for its segment, which reaches the repacker in ``t+5``, and the
+sequencer takes the group in ``t+6`` and issues it in ``t+8``. The later
+beats of a chunk streamed at one a cycle follow at the same distance. A
+block taken before the bubble has therefore left lane 0's input when the
+tweak encryption enters, and one taken after it comes a cycle later, so the
+encryption costs a block nothing but the cycle it spent at the port, which
+the latency does not count. For example, when the port takes a beat in
+every cycle but a bubble in cycle 100, the beat of cycle 99 issues in 107,
+the tweak encryption in 108 and the beat of cycle 101 in 109. A job that
+fails on its scope or slot leaves its bubble unused. The K_T read stays in
+the cycle before the lane issue, so no key waits in the added stages, and a
+zeroize meets no more copies of the key than in the large build.
 
 While a request is in the lane, its result (requester, context, namespace,
 epoch, unit, slot, generation, key size and error code, 129 bits) waits in a
@@ -607,8 +635,9 @@ multiplier that takes 32 bits a cycle (``sj_gf128_mul``). A jump takes
 jump's product, or a head that skips the jump, enters a two-entry record
 skid (``sj_skid``) that drives the record port from flops. Setup done
 follows the record write by one cycle, so a start at ``j = 2^20 - 1`` on an
-idle generator sets up 142 cycles after its grant (37 to the queue head, 103
-in the jump and 2 through the skid and the setup register). A first tweak
+idle generator of the large build sets up 142 cycles after its grant (37 to
+the queue head, 103 in the jump and 2 through the skid and the setup
+register), and one of the small build 144. A first tweak
 that failed on its scope or slot reports its code in the same cycle as its
 setup done, because the sequencer finds the record already failed.
 
@@ -651,10 +680,16 @@ answers too late for the port. The read leaves out the record's failed bit,
 the scope check and the key check, which are also known too late. A unit
 that has failed on one of them may therefore still read its key, and wait a
 cycle for it when the read was lost, but its pieces leave as zeros as
-before. In the small build's write direction a tweak encryption can take
-lane 0 in a cycle we planned to issue. The group then waits, and when the
-group behind it has another slot it reads its own key again, so one tweak
-request can delay the pipeline by two cycles. The key check (valid, not
+before. In the small build's write direction the sequencer sees the write
+port's bubble requests as well, delays each by ``IngressIssueCycles`` flops
+and plans no issue into the lane 0 slot that the bubble made. A group that
+would have issued there runs at least a cycle ahead of the latency target,
+because a group at the target finds that slot free, and it waits one cycle.
+Losing the lane after a planned issue would cost it two when the group
+behind it has another slot, since stage 2 then reads its key again. The
+generator always asks for the bubble, so a tweak encryption meets a planned
+issue only in the sequencer's own testbench and proof, which still cover
+that case. The key check (valid, not
 closing, generation and key size) sees the response in the issue cycle. Its
 result rides the 28-stage delay line beside each lane with the tweak and is
 applied at the post-XOR, where a failed piece leaves as zeros. The key

@@ -6,7 +6,8 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. A second review of the plan added DR12 to
 DR16, and DR17 and DR18 are faults in the plan found while the units were
 built. DR19, DR20, DR22 and DR24 were found when ``sj_ctx`` was laid out
-alone, and DR23 when the encrypt sequencer was. The
+alone, DR23 when the encrypt sequencer was, and DR25 by a latency
+measurement of a write stream during a tweak encryption. The
 abort cases DR14 and DR15 no longer apply because abort was dropped from
 the block, which the requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -295,3 +296,26 @@ exist yet says so.
        formal job ``intake``, ``top-small-first_cycle_after_reset``,
        ``top-small-desc_meets_command``, ``top-small-recommit_in_flight``,
        ``make pnr`` (``sj_ctx@small`` and ``sj_ctx@large`` pass)
+   * - DR25
+     - Small build, slot 0 under a rotation of 4096-byte units, a write I/O
+       32 bytes and a read I/O 4032 bytes into their first unit. A 448-byte
+       write chunk and a 2048-byte read chunk start together, so the read
+       I/O's next unit gets its tweak while the write blocks stream. The
+       tweak encryption took lane 0 ahead of the sequencer, which held the
+       group it had planned, and every write block from the sixth on left
+       41 cycles after its last ingress beat. A write chunk that runs into
+       its own next unit lost the cycle the same way.
+     - latency
+     - The generator asks the write port for a one-cycle bubble in the
+       cycle after the grant, and the job waits two cycles ahead of the
+       resolver, so the encryption enters lane 0 exactly 8 cycles after
+       the bubble, the path of a block that just meets 40 cycles. The
+       sequencer sees the same request and plans no issue into that slot,
+       so a group running ahead of the target waits one cycle there instead
+       of losing two to a second key read. Tweaks reach their queue 39
+       cycles after the grant instead of 37, and each tweak encryption now
+       costs the write port a beat instead of the write lane a cycle.
+     - ``top-small-latency_shared``, ``unit-tweak`` (bubble and lane issue
+       of every job), ``unit-ingress`` (port closed after every request),
+       ``unit-seq_enc`` (slot after a bubble), formal jobs ``tweak``,
+       ``ingress`` and ``seq``, ``top-small-throughput_small``

@@ -768,7 +768,9 @@ Latency and throughput
 With its tweak ready and no egress backpressure, a block leaves at most 40
 cycles after its last ingress beat, the first block of a chunk included.
 With 512-byte units the small build carries at least 90% of 128 bits per
-cycle per direction. The large build's targets are 95% of 256 bits per cycle
+cycle per direction. The small build encrypts its tweaks in the write lane,
+so ``enc_in_tready`` is low for one cycle for each unit tweak and first
+tweak it makes, in either direction. The large build's targets are 95% of 256 bits per cycle
 per direction with 4 KiB units, 512-byte chunks from 64 interleaved contexts,
 random slots and both directions busy, and 88% with 512-byte units. A unit
 with a tail costs its direction about one cipher latency of idle slots,
