@@ -215,13 +215,15 @@ the tasks that are not default come from earlier runs.
      - pass, unbounded
      - 30 s
    * - ``tweak``
-     - ``sj_tweak_gen`` with its queues and skids, ``NumCtx`` 4, short
-       package, resolver, key port, lane and jump cut, moved values narrowed
-     - k-induction, depth 12
+     - ``sj_tweak_gen`` with its queues and skids, as in the small build
+       (``TweakSlot``), ``NumCtx`` 4, short package, resolver, key port,
+       lane and jump cut, moved values narrowed
+     - k-induction, depth 14
      - pass, unbounded. The cover reaches a context's next unit after
        another context's unit, with a jumped first tweak written, at step
-       16, and the control copy fails at step 16.
-     - 2 min 46 s
+       18, and the control copy fails at step 18.
+     - 4 min 2 s, the sum of its three tasks run apart (shared machine,
+       not a CI run)
    * - ``egress_buf``
      - ``sj_egress_buf``, 2 bits wide, one lane at depths 6 and 48, two
        lanes at depths 10 and 48
@@ -230,10 +232,11 @@ the tasks that are not default come from earlier runs.
      - 38 s
    * - ``ingress``
      - ``sj_ing_port`` and ``sj_ing_cbuf``, one lane, wired as in
-       ``sj_ingress``, package constants, repacker pops free
+       ``sj_ingress`` of the small build's write port, package constants,
+       repacker pops and tweak bubble requests free
      - k-induction, depth 3
      - pass, unbounded, with the header and window contracts asserted
-     - 46 s
+     - 52 s (shared machine, not a CI run)
    * - ``intake``
      - ``sj_ctx_intake``, ``NumCtx`` 4, ``NumNs`` 2, byte counts narrowed
        (``IoBytesW`` 12, ``UnitBytesW`` 12, ``BlockIdxW`` 7)
@@ -272,8 +275,7 @@ the tasks that are not default come from earlier runs.
        block and its tail. The covers reach the interleaved stealing pair
        and an idle group's piece inside a pair at step 14 at both lane
        counts, and all three control copies fail.
-     - 3 min 51 s with one engine at a time, of which the two-lane tasks
-       took 2 min 23 s (shared machine, not a CI run)
+     - 2 min 7 s with two engines at a time (shared machine, not a CI run)
    * - ``cts``
      - ``sj_cts``, ``NumCtx`` 4, one and two lanes, short package
      - k-induction, depth 3
@@ -298,7 +300,7 @@ the tasks that are not default come from earlier runs.
        cipher cut
      - ``abc pdr``, and ``smtbmc yices`` for the cover
      - pass, unbounded. The cover reaches a finished zeroize at step 41.
-     - 7 min 19 s
+     - 4 min 51 s (shared machine, not a CI run)
    * - ``top``, ``order`` (not a default task)
      - as for ``zeroize``, with the short pipeline and the preset namespace
        table of the order tasks
@@ -576,7 +578,11 @@ the header queue and the ingress register and are well formed, and the
 window checker's copy of the last cycle's window equals the buffer's window
 entries. The job keeps the package constants (a 64-entry buffer), which is
 stronger for these two units than the short package, whose only change that
-reaches them is an 8-entry buffer.
+reaches them is an 8-entry buffer. The port runs with ``TweakSlot`` set and
+the tweak generator's bubble request free, so every property holds with the
+port closing at any time. ``nothing_enters_in_bubble`` asserts that the port
+neither takes a beat nor inserts a zero beat in the cycle after a request,
+and ``fill_held_by_bubble`` covers a zero fill that waits for one.
 
 The ``repack`` job
 ~~~~~~~~~~~~~~~~~~
@@ -1352,7 +1358,9 @@ cipher.
 It runs at ``NumCtx`` 4, ``NumNs`` 2 and one lane on the short package, and at
 two lanes in the tasks whose names end in ``_l2`` (see Two lanes). At one lane
 the write sequencer runs with ``TweakSlot`` set, as in the small build, so a
-free tweak encryption can take lane 0 in any cycle. Everything the sequencer
+free tweak encryption can take lane 0 in any cycle, and the write port's
+bubble request, which only keeps stage 2 from planning an issue into the
+slot it makes, is free as well. Everything the sequencer
 receives is an input of the harness: piece groups, tweak queue entries, tweak
 record initialisations, key read responses, namespace state, the recombined
 block offer and both kinds of credit.
@@ -2489,7 +2497,9 @@ Contract
 direction (parameter ``Dir``), together with the generator's side of the
 scope, K_T read, lane and jump ports. It follows every request from its
 grant through the fixed pipeline. The scope request leaves one cycle after
-the grant and is answered ``ScopeLatency`` cycles later, K_T is read in the
+the grant, or three with ``TweakSlot`` set, where the job first waits
+``TweakSlotDelay`` cycles for the write port's bubble, and it is answered
+``ScopeLatency`` cycles later, K_T is read in the
 next cycle, the lane input follows two cycles after the answer, and the lane
 output comes ``LaneLatency`` cycles after that. From the request, the
 answer, the key response and the lane output the checker predicts the queue
@@ -2515,8 +2525,8 @@ the two share the scope, key and lane ports.
        ``FirstTweakDepth`` + 1 first tweaks)
    * - ``scope_request_in_step``, ``scope_request_of_job``,
        ``scope_request_needs_job``
-     - a scope request leaves exactly one cycle after the grant of a
-       request that did not arrive failed, with its namespace, epoch and
+     - a scope request leaves exactly one cycle (three with ``TweakSlot``)
+       after the grant of a request that did not arrive failed, with its namespace, epoch and
        unit, and never without a grant
    * - ``key_read_after_answer``, ``key_read_slot``
      - K_T is read in the cycle after every answer that did not fail, from
@@ -2554,8 +2564,14 @@ the two share the scope, key and lane ports.
 Harness
 ~~~~~~~
 
-The harness (``formal/tweak/sj_tweak_gen_fv.sv``) asserts the contract for
-both directions. Its input rules are not contracts of any other unit, and
+The harness (``formal/tweak/sj_tweak_gen_fv.sv``) builds the generator as
+in the small build, with ``TweakSlot`` set, and asserts the contract for
+both directions. It also asserts that every request that goes to the
+resolver asked for a write port bubble ``TweakSlotDelay`` cycles before
+(``bubble_before_scope``), and that every lane input comes
+``IngressIssueCycles`` + 1 cycles after a bubble request
+(``bubble_before_lane``), which is ``IngressIssueCycles`` after the port
+closed. Its input rules are not contracts of any other unit, and
 are the job's gaps:
 
 - a requester holds its request until it is taken, the planner ports carry
@@ -2586,8 +2602,8 @@ because the induction is deeper than the pipeline.
 Results
 ~~~~~~~
 
-The whole job took 2 min 46 s with two engines at a time on the shared
-machine, and the times below are each task's elapsed time within that run.
+The three tasks ran apart, each with two engines at a time on the shared
+machine, and the times below are each task's elapsed time.
 
 .. list-table::
    :header-rows: 1
@@ -2597,30 +2613,33 @@ machine, and the times below are each task's elapsed time within that run.
      - Result
      - Time
    * - ``prove``
-     - ``smtbmc bitwuzla``, k-induction depth 12
+     - ``smtbmc bitwuzla``, k-induction depth 14
      - pass, unbounded
-     - 2 min 46 s
+     - 3 min 17 s
    * - ``cover``
      - ``smtbmc yices``, depth 20
-     - every cover reached, the hard case at step 16
-     - 20 s
+     - every cover reached, the hard case at step 18
+     - 23 s
    * - ``control``
-     - ``abc bmc3``, BMC depth 18
-     - the expected failure of ``record_value`` at step 16
-     - 1 min 14 s
+     - ``abc bmc3``, BMC depth 20
+     - the expected failure of ``record_value`` at step 18
+     - 22 s
 
 The hard case (``next_unit_after_other``) is a unit tweak of the write
 direction for unit ``N + 1`` of a context, after that context's tweak for
 ``N`` and a tweak of another context, in a run where a jumped first tweak
 has already been written. ``jumped_read_record`` reaches a jumped first
-tweak written into the read direction's record at step 15.
+tweak written into the read direction's record at step 17.
 
 The control task writes a jumped first tweak with the tweak it had before
 the jump, by a sed edit of a copy of ``sj_tweak_gen`` that is checked with
 ``grep -c``. Cover and control run without the helpers, so the control's
 bug shows in a contract property.
 
-Two earlier attempts did not finish. ``abc pdr`` without helpers had proved
+With the two cycles of wait for the write port's bubble the pipeline from
+grant to queue became as long as an induction of depth 12, which then failed
+on the first-tweak ring helpers, so the depth went to 14. Two earlier
+attempts did not finish. ``abc pdr`` without helpers had proved
 13 of its properties when it stopped at the 5-minute timeout, and k-induction at
 depth 12 with ``smtbmc yices`` did not decide its last step within 5
 minutes. The same induction with ``bitwuzla`` finishes. Before the values

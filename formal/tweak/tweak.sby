@@ -5,7 +5,7 @@ control controls default
 
 [options]
 proofs: mode prove
-proofs: depth 12
+proofs: depth 14
 covers: mode cover
 covers: depth 20
 controls: mode bmc
