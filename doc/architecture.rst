@@ -591,13 +591,19 @@ bubble. Eight cycles is the path of a block that just meets the 40-cycle
 latency, which is that of a chunk's first beat: taken in cycle ``t``, it
 waits for its segment, which reaches the repacker in ``t+5``, and the
 sequencer takes the group in ``t+6`` and issues it in ``t+8``. The later
-beats of a chunk streamed at one a cycle follow at the same distance. A
-block taken before the bubble has therefore left lane 0's input when the
-tweak encryption enters, and one taken after it comes a cycle later, so the
-encryption costs a block nothing but the cycle it spent at the port, which
-the latency does not count. For example, when the port takes a beat in
-every cycle but a bubble in cycle 100, the beat of cycle 99 issues in 107,
-the tweak encryption in 108 and the beat of cycle 101 in 109. A job that
+beats of a chunk streamed at one a cycle follow at the same distance, with
+three beats queued in the chunk buffer. No block that meets the target
+issues more than 8 cycles after its beat, so a block taken before the bubble
+has left lane 0's input when the tweak encryption enters. A block taken
+after it may reach lane 0 in the tweak's cycle, because the bubble let the
+chunk buffer drain by a beat, and the sequencer then issues it a cycle
+later (see below), which leaves it 8 cycles after its beat. The encryption
+therefore costs a block nothing but the cycle it spent at the port, which
+the latency does not count. For example, when the port takes a beat in every
+cycle but a bubble in cycle 100, the beat of cycle 99 issues in 107, the
+tweak encryption in 108 and the beat of cycle 101 in 109. With the slot one
+cycle earlier the beat of cycle 99 would lose a cycle, and with the slot one
+cycle later so would a chunk's first beat taken in cycle 101. A job that
 fails on its scope or slot leaves its bubble unused. The K_T read stays in
 the cycle before the lane issue, so no key waits in the added stages, and a
 zeroize meets no more copies of the key than in the large build.
@@ -685,6 +691,8 @@ port's bubble requests as well, delays each by ``IngressIssueCycles`` flops
 and plans no issue into the lane 0 slot that the bubble made. A group that
 would have issued there runs at least a cycle ahead of the latency target,
 because a group at the target finds that slot free, and it waits one cycle.
+The group right after a bubble is often such a group, since the bubble lets
+the chunk buffer drain by a beat.
 Losing the lane after a planned issue would cost it two when the group
 behind it has another slot, since stage 2 then reads its key again. The
 generator always asks for the bubble, so a tweak encryption meets a planned
