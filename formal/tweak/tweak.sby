@@ -5,11 +5,11 @@ control controls default
 
 [options]
 proofs: mode prove
-proofs: depth 12
+proofs: depth 14
 covers: mode cover
 covers: depth 20
 controls: mode bmc
-controls: depth 18
+controls: depth 20
 controls: expect fail
 timeout 600
 
