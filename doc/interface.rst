@@ -800,17 +800,17 @@ the pair. Egress keeps stream order and sends only full beats until a chunk
 ends, and ``C_{m-1}`` takes two passes through the cipher, so no design
 could hold these blocks to 40 cycles.
 
-The throughput targets are for I/Os of 4 KiB (eight 512-byte units, or one
-4 KiB unit) in 512-byte chunks, with random slots and both directions busy,
+The throughput targets are for I/Os of 4 KiB (eight 512-byte units, or one 4
+KiB unit) in 512-byte chunks, with random slots and both directions busy,
 and both builds meet them at that length. With 512-byte units the small
 build carries at least 90% of 128 bits per cycle per direction. The large
 build carries at least 95% of 256 bits per cycle per direction with 4 KiB
 units and chunks from 64 interleaved contexts, and 88% with 512-byte units.
 The small build encrypts its tweaks in the write lane, so ``enc_in_tready``
 is low for one cycle for each unit tweak and first tweak it makes, in either
-direction.
-Shorter I/Os are limited by descriptor intake and fall below these figures,
-most in the large build (the README gives the measured figure for one
-512-byte unit per I/O). A unit with a tail costs its direction about one cipher latency of idle slots, because the
-recombined block goes through the cipher after the held block has left it,
-and no throughput target covers such units.
+direction. Shorter I/Os are limited by descriptor intake and fall below
+these figures, most in the large build (the README gives the measured figure
+for one 512-byte unit per I/O). A unit with a tail costs its direction about
+one cipher latency of idle slots, because the recombined block goes through
+the cipher after the held block has left it, and no throughput target covers
+such units.
