@@ -11,7 +11,7 @@ import sys
 CONTROL_WORDS = {
     "valid", "ready", "offer", "wait", "credit", "busy", "done", "pending", "start",
     "commit", "disable", "rd", "enable", "tvalid", "tready", "psel", "penable",
-    "pready", "pslverr", "irq",
+    "pready", "pslverr", "irq", "bubble",
 }
 READY_WORDS = {"ready", "tready"}
 # Selects come from reset registers, so they are held known like control inputs
