@@ -838,6 +838,114 @@ void latency_shared(Env& env) {
   judge(env, figures);
 }
 
+// A short chunk of an I/O in 520-byte units, and at once on the same port a chunk of an I/O in
+// 4096-byte units. Both I/Os were started earlier and left idle, so both tweaks are ready.
+void latency_after_short(Env& env) {
+  start_latency(env);
+  env.load_key(1, false, env.random_key(false));
+  const uint32_t short_unit = 520;
+  const uint32_t long_unit = 4096;
+  env.commit_ns(0, rotation_ns(0, 1, short_unit, 0, 1u << 20));
+  env.commit_ns(1, rotation_ns(1, 1, long_unit, 0, 1u << 20));
+
+  const uint32_t short_ctx = 3;
+  const uint32_t long_ctx = 5;
+  const uint32_t warm = 32;
+  const uint32_t long_chunk = 64;
+
+  // Chunk of the 520-byte I/O from byte 32 and the blocks held to the limit, by build. The
+  // 500-byte chunk carries the stealing pair, and the 4096-byte chunk behind it enters before the
+  // pair has left, so none of its blocks is held. The large build also leaves out C_30, which
+  // shares its egress beat with C_31.
+  struct Shape {
+    uint32_t chunk;
+    uint32_t short_small;
+    uint32_t short_large;
+    uint32_t long_blocks;
+  };
+  const Shape shapes[] = {
+      {16, 1, 1, 4}, {32, 2, 2, 4}, {48, 3, 3, 4}, {64, 4, 4, 4}, {500, 29, 28, 0},
+  };
+
+  std::vector<Figure> figures;
+  for (int dir = 0; dir < 2; dir++) {
+    for (const Shape& shape : shapes) {
+      const uint32_t short_io = 2 * short_unit;
+      const uint32_t long_io = long_unit;
+      Bytes short_payload = env.random_bytes(short_io);
+      Bytes long_payload = env.random_bytes(long_io);
+      uint32_t short_done = 0;
+      uint32_t long_done = 0;
+
+      // Both I/Os started, then idle
+      int64_t short_id = env.post_desc(
+          make_desc(short_ctx, dir, 0, env.rand_range(0, (1u << 20) - 2), short_io));
+      int64_t long_id =
+          env.post_desc(make_desc(long_ctx, dir, 1, env.rand_range(0, (1u << 20) - 1), long_io));
+      send_cut(env, dir, short_ctx, short_payload, short_done, {warm}, short_id);
+      send_cut(env, dir, long_ctx, long_payload, long_done, {warm}, long_id);
+      env.drain();
+      env.run(300);
+
+      // Measured chunks back to back
+      const uint64_t stalled = env.ingress_stalled(dir);
+      send_cut(env, dir, short_ctx, short_payload, short_done, {shape.chunk});
+      send_cut(env, dir, long_ctx, long_payload, long_done, {long_chunk});
+      env.drain();
+      const uint64_t stalls = env.ingress_stalled(dir) - stalled;
+
+      send_cut(env, dir, short_ctx, short_payload, short_done, {short_io - short_done});
+      send_cut(env, dir, long_ctx, long_payload, long_done, {long_io - long_done});
+      env.drain();
+      env.expect_ctx_error(short_ctx, sj::kErrNone);
+      env.expect_ctx_error(long_ctx, sj::kErrNone);
+
+      // The testbench offers the second chunk right after the first, so every cycle between
+      // them must be a stall
+      const uint64_t short_last = env.byte_timing(short_ctx).in_cycle.at(warm + shape.chunk - 1);
+      const uint64_t long_first = env.byte_timing(long_ctx).in_cycle.at(warm);
+      env.check(long_first > short_last && long_first - short_last - 1 <= stalls,
+                format("%s %u-byte chunk: last beat in cycle %" PRIu64 ", next chunk's first "
+                       "beat in cycle %" PRIu64 " with %" PRIu64 " stalled cycles",
+                       dir_name(dir), shape.chunk, short_last, long_first, stalls));
+
+      Watch short_watch;
+      short_watch.label = format("520-byte units, %u-byte chunk from byte %u", shape.chunk, warm);
+      short_watch.ctx = short_ctx;
+      short_watch.dir = dir;
+      short_watch.unit_bytes = short_unit;
+      short_watch.io_bytes = short_io;
+      short_watch.from = warm;
+      short_watch.to = warm + shape.chunk;
+      short_watch.expect_small = shape.short_small;
+      short_watch.expect_large = shape.short_large;
+
+      Watch long_watch;
+      long_watch.label = format("4096-byte units, %u-byte chunk after the %u-byte chunk",
+                                long_chunk, shape.chunk);
+      long_watch.ctx = long_ctx;
+      long_watch.dir = dir;
+      long_watch.unit_bytes = long_unit;
+      long_watch.io_bytes = long_io;
+      long_watch.from = warm;
+      long_watch.to = warm + long_chunk;
+      long_watch.expect_small = shape.long_blocks;
+      long_watch.expect_large = shape.long_blocks;
+
+      std::vector<Figure> some = measure(env, {short_watch, long_watch});
+      figures.insert(figures.end(), some.begin(), some.end());
+    }
+  }
+  env.check_status_regs();
+
+  // A chunk behind the pair may have no block held to the limit
+  for (const Figure& figure : figures) env.note(figure.text);
+  for (const Figure& figure : figures) {
+    env.check(figure.measured == figure.expected, "blocks measured: " + figure.text);
+    env.check(figure.worst <= kLatencyLimit, "latency: " + figure.text);
+  }
+}
+
 // Egress held off while both directions stream whole chunks, so that the egress buffers fill
 // and every credit is out, then released
 void egress_stall(Env& env) {
@@ -880,6 +988,7 @@ const int registered[] = {
     register_test("latency", 112, latency),
     register_test("latency_units", 114, latency_units),
     register_test("latency_shared", 115, latency_shared),
+    register_test("latency_after_short", 116, latency_after_short),
     register_test("egress_stall", 113, egress_stall),
     register_test("throughput_short_io", 114, throughput_short_io),
 };

@@ -24,6 +24,7 @@ TOP_TESTS := \
   small:latency \
   small:latency_units \
   small:latency_shared \
+  small:latency_after_short \
   small:egress_stall \
   small:alpha_jump \
   small:model_selftest_stealing \
@@ -48,6 +49,7 @@ TOP_TESTS := \
   large:latency \
   large:latency_units \
   large:latency_shared \
+  large:latency_after_short \
   large:egress_stall \
   large:throughput_large_4k \
   large:throughput_large_512 \
