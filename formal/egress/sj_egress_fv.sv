@@ -183,6 +183,7 @@ module sj_egress_fv
       .chunk_ctx     ('0),
       .chunk_eg_bytes('0),
       .chunk_io_end  (1'b0),
+      .chunk_hdr_late(1'b0),
       .chunks_open   ('0)
   );
 
@@ -309,6 +310,7 @@ module sj_egress_fv
       .cts_eg_valid(cts_eg_valid),
       .cts_eg_piece(cts_eg_piece),
       .chunks_open (chunks_open),
+      .chunks_early(),
       .chunk_offset(chunk_offset)
   );
 

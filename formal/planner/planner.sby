@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 14
 control: mode bmc
 control: depth 12
-control: skip 9
+control: skip 7
 control: expect fail
 timeout 900
 
@@ -24,7 +24,7 @@ control: smtbmc yices
 !sed -f common/sj_pkg_short.sed rtl/sj_pkg.sv > sj_pkg_fv.sv
 !test "$(grep -c -e 'LaneLatency = 2;' -e 'EgressDepth = 8;' -e 'ChunkBufBeats = 8;' -e 'EgressHeaderDepth = 4;' -e 'TweakQueueDepth = 4;' -e 'FirstTweakDepth = 2;' -e 'IoBytesW = 14;' sj_pkg_fv.sv)" = 7
 # The control task drops the hold mark of a segment in a copy of the
-# segment builder and must fail. A hold segment leaves at step 9 at the
+# segment builder and must fail. A hold segment leaves at step 7 at the
 # earliest, so the steps before it are not checked again.
 control: !sed -e 's/seg.hold       = held_here;/seg.hold       = 1'"'"'b0;/' rtl/ctx/sj_planner_seg.sv > sj_planner_seg_fv.sv
 control: !test "$(grep -c "seg.hold       = 1'b0;" sj_planner_seg_fv.sv)" = 1

@@ -215,7 +215,8 @@ module sj_planner_fv
       .ctx_reg_err         (err)
   );
 
-  // The segment leaves once its egress header is taken, as in sj_top
+  // A segment that waits for its egress header leaves once the header is
+  // taken, as in sj_top
   assign seg_valid = seg_offer && (!seg_hdr_wait || (eg_valid && eg_ready));
 
   // Contracts
@@ -224,6 +225,7 @@ module sj_planner_fv
   logic [CtxW-1:0] chunk_ctx;
   logic [EgBytesW-1:0] chunk_eg_bytes;
   logic chunk_io_end;
+  logic chunk_hdr_late;
   logic [ChunkCntW-1:0] chunks_open;
 
   sj_seg_contract #(
@@ -248,6 +250,7 @@ module sj_planner_fv
       .chunk_ctx     (chunk_ctx),
       .chunk_eg_bytes(chunk_eg_bytes),
       .chunk_io_end  (chunk_io_end),
+      .chunk_hdr_late(chunk_hdr_late),
       .chunks_open   (chunks_open),
       .io_open       (io_open)
   );
@@ -266,6 +269,7 @@ module sj_planner_fv
       .chunk_ctx     (chunk_ctx),
       .chunk_eg_bytes(chunk_eg_bytes),
       .chunk_io_end  (chunk_io_end),
+      .chunk_hdr_late(chunk_hdr_late),
       .chunks_open   (chunks_open)
   );
 
@@ -321,6 +325,7 @@ module sj_planner_fv
       overrun_split : cover (seg_fire && seg.tail && seg.fail && !seg.chunk_last);
       tq_pop_seg : cover (seg_fire && seg.tq_pop);
       io_end_hdr : cover (eg_valid && eg_ready && eg_hdr.io_end);
+      late_hdr : cover (eg_valid && eg_ready && u_eg_hdr_contract.owed);
     end
   end
 

@@ -351,6 +351,7 @@ module sj_repack_fv
       .chunk_ctx     (chunk_ctx),
       .chunk_eg_bytes(chunk_eg_bytes),
       .chunk_io_end  (chunk_io_end),
+      .chunk_hdr_late(),
       .chunks_open   (chunks_open),
       .io_open       (io_open)
   );

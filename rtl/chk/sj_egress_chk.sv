@@ -27,7 +27,12 @@ module sj_egress_chk
     input logic                         m_tuser_error,
     input logic                         m_tuser_io_end,
     input logic                         eg_ctx_free_valid,
-    input logic       [       CtxW-1:0] eg_ctx_free_ctx
+    input logic       [       CtxW-1:0] eg_ctx_free_ctx,
+    input logic       [    CreditW-1:0] pop_count,
+    input logic                         hdr_valid,
+    input eg_hdr_t                      hdr_head,
+    input logic                         group_load,
+    input logic                         group_take
 );
 
   localparam int HdrPtrW = $clog2(EgressHeaderDepth);
@@ -170,37 +175,123 @@ module sj_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     outstanding_q + received <= CreditCountW'(EgressDepth));
 
-  // Own copy of the header queue, popped at each arriving chunk end
-  eg_hdr_t                           hdr_mem_q        [EgressHeaderDepth];
-  logic    [  HdrPtrW-1:0]           hdr_wr_q;
-  logic    [  HdrPtrW-1:0]           hdr_rd_q;
-  logic    [HdrCountW-1:0]           hdr_count_q;
-  logic                              hdr_push;
-  logic    [HdrCountW-1:0]           hdr_pops;
-  logic    [     SumW-1:0]           chunk_sum_q;
-  logic    [     SumW-1:0]           chunk_sum;
-  eg_hdr_t [    Lanes-1:0]           lane_hdr;
-  logic    [    Lanes-1:0]           lane_hdr_present;
-  logic    [    Lanes-1:0][SumW-1:0] lane_sum;
+  // Pieces in buffer order, as the merge packs them from index 0
+  typedef struct packed {
+    logic [CtxW-1:0]        ctx;
+    logic [PieceBytesW-1:0] bytes;
+    logic                   last;
+  } shadow_t;
 
-  assign hdr_push = ctx_eg_hdr_valid && eg_ctx_hdr_ready;
+  localparam int ShadowPtrW = $clog2(EgressDepth + Lanes) + 1;
+  localparam int ShadowDepth = 1 << ShadowPtrW;
+
+  shadow_t                  shadow_q       [ShadowDepth];
+  logic    [ShadowPtrW-1:0] shadow_wr_q;
+  logic    [ShadowPtrW-1:0] shadow_rd_q;
+  logic    [  ShadowPtrW:0] shadow_count_q;
+  logic    [   CreditW-1:0] in_count;
 
   always_comb begin
-    hdr_pops  = '0;
-    chunk_sum = chunk_sum_q;
+    in_count = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_hdr[lane] = hdr_mem_q[HdrPtrW'(hdr_rd_q+HdrPtrW'(hdr_pops))];
-      lane_hdr_present[lane] = hdr_count_q > hdr_pops;
-      lane_sum[lane] = chunk_sum + SumW'(merge_piece[lane].bytes);
+      in_count = in_count + CreditW'(merge_valid[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_q    <= '0;
+      shadow_rd_q    <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      shadow_wr_q <= shadow_wr_q + ShadowPtrW'(in_count);
+      shadow_rd_q <= shadow_rd_q + ShadowPtrW'(pop_count);
+      shadow_count_q <= shadow_count_q + (ShadowPtrW + 1)'(in_count) - (ShadowPtrW + 1)'(pop_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [ShadowPtrW-1:0] slot;
+    slot = shadow_wr_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (merge_valid[lane]) begin
-        chunk_sum = lane_sum[lane];
-        if (merge_piece[lane].chunk_last) begin
-          chunk_sum = '0;
-          hdr_pops  = hdr_pops + 1'b1;
-        end
+        shadow_q[slot] <= '{
+            ctx: merge_piece[lane].ctx,
+            bytes: merge_piece[lane].bytes,
+            last: merge_piece[lane].chunk_last
+        };
+        slot = slot + 1'b1;
       end
     end
   end
+
+  pop_within_pieces :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ShadowPtrW + 1)'(pop_count) <= shadow_count_q);
+
+  // The group the packer takes, summed from the shadow
+  logic            group_valid_q;
+  logic [CtxW-1:0] group_ctx_q;
+  logic            group_mixed_q;
+  logic [SumW-1:0] group_bytes_q;
+  logic            group_last_q;
+  logic [CtxW-1:0] take_ctx;
+  logic            take_mixed;
+  logic [SumW-1:0] take_bytes;
+  logic            take_last;
+
+  always_comb begin
+    shadow_t piece;
+    take_ctx   = shadow_q[shadow_rd_q].ctx;
+    take_mixed = 1'b0;
+    take_bytes = '0;
+    take_last  = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      piece = shadow_q[shadow_rd_q+ShadowPtrW'(i)];
+      if (CreditW'(i) < pop_count) begin
+        take_mixed = take_mixed || piece.ctx != take_ctx || take_last;
+        take_bytes = take_bytes + SumW'(piece.bytes);
+        take_last  = piece.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= 1'b0;
+    end else if (group_load) begin
+      group_valid_q <= pop_count != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_load) begin
+      group_ctx_q   <= take_ctx;
+      group_mixed_q <= take_mixed;
+      group_bytes_q <= take_bytes;
+      group_last_q  <= take_last;
+    end
+  end
+
+  // Own copy of the header queue, popped where the packer ends a chunk. A
+  // piece of a stealing chunk may reach egress before its header, so the
+  // pieces are checked against the header where the packer joins them.
+  eg_hdr_t                 hdr_mem_q   [EgressHeaderDepth];
+  logic    [  HdrPtrW-1:0] hdr_wr_q;
+  logic    [  HdrPtrW-1:0] hdr_rd_q;
+  logic    [HdrCountW-1:0] hdr_count_q;
+  logic                    hdr_push;
+  logic                    group_used;
+  logic                    chunk_used;
+  logic    [     SumW-1:0] chunk_sum_q;
+  logic    [     SumW-1:0] chunk_sum;
+  eg_hdr_t                 own_head;
+
+  assign hdr_push   = ctx_eg_hdr_valid && eg_ctx_hdr_ready;
+  assign group_used = group_valid_q && group_take;
+  assign chunk_used = group_used && group_last_q;
+  assign own_head   = hdr_mem_q[hdr_rd_q];
+  assign chunk_sum  = chunk_sum_q + group_bytes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,9 +303,13 @@ module sj_egress_chk
       if (hdr_push) begin
         hdr_wr_q <= hdr_wr_q + 1'b1;
       end
-      hdr_rd_q    <= hdr_rd_q + HdrPtrW'(hdr_pops);
-      hdr_count_q <= hdr_count_q + HdrCountW'(hdr_push) - hdr_pops;
-      chunk_sum_q <= chunk_sum;
+      if (chunk_used) begin
+        hdr_rd_q <= hdr_rd_q + 1'b1;
+      end
+      hdr_count_q <= hdr_count_q + HdrCountW'(hdr_push) - HdrCountW'(chunk_used);
+      if (group_used) begin
+        chunk_sum_q <= group_last_q ? '0 : chunk_sum;
+      end
     end
   end
 
@@ -232,26 +327,34 @@ module sj_egress_chk
     piece_bytes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       merge_valid[lane] |-> merge_piece[lane].bytes inside {[1 : BlockW / 8]});
-
-    piece_after_its_header :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      merge_valid[lane] |-> lane_hdr_present[lane]);
-
-    piece_ctx_matches_header :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      merge_valid[lane] |-> merge_piece[lane].ctx == lane_hdr[lane].ctx);
-
-    chunk_bytes_within_header :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      merge_valid[lane] && !merge_piece[lane].chunk_last |->
-        lane_sum[lane] < SumW'(lane_hdr[lane].bytes));
-
-    chunk_bytes_match_header :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      merge_valid[lane] && merge_piece[lane].chunk_last |->
-        lane_sum[lane] == SumW'(lane_hdr[lane].bytes));
   end
+
+  group_of_one_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) group_used |-> !group_mixed_q);
+
+  piece_after_its_header :
+  assert property (@(posedge clk) disable iff (!rst_n) group_used |-> hdr_count_q != '0);
+
+  packer_uses_its_header :
+  assert property (@(posedge clk) disable iff (!rst_n) group_used |-> hdr_valid && hdr_head == own_head);
+
+  piece_ctx_matches_header :
+  assert property (@(posedge clk) disable iff (!rst_n) group_used |-> group_ctx_q == own_head.ctx);
+
+  chunk_bytes_within_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_used && !group_last_q |-> chunk_sum < SumW'(own_head.bytes));
+
+  chunk_bytes_match_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_used && group_last_q |-> chunk_sum == SumW'(own_head.bytes));
 
 endmodule
 
-bind sj_egress sj_egress_chk #(.Lanes(Lanes)) u_egress_chk (.*);
+bind sj_egress sj_egress_chk #(
+    .Lanes(Lanes)
+) u_egress_chk (
+    .*,
+    .group_load(u_pack.group_load),
+    .group_take(u_pack.group_take)
+);

@@ -36,6 +36,7 @@ bind sj_top sj_eg_chunk_contract #(
     .cts_eg_valid(cts_eg_valid[0]),
     .cts_eg_piece(cts_eg_piece[0]),
     .chunks_open (),
+    .chunks_early(),
     .chunk_offset()
 );
 
@@ -52,5 +53,6 @@ bind sj_top sj_eg_chunk_contract #(
     .cts_eg_valid(cts_eg_valid[1]),
     .cts_eg_piece(cts_eg_piece[1]),
     .chunks_open (),
+    .chunks_early(),
     .chunk_offset()
 );

@@ -22,7 +22,11 @@ module sj_planner_chk
     input logic       [UnitBytesW-1:0] unit_left,
     input logic       [           1:0] hdr_credit_q,
     input logic       [           1:0] twk_credit_q,
-    input logic       [           1:0] seg_count
+    input logic       [           1:0] seg_count,
+    input logic                        needs_hdr,
+    input logic                        count_start,
+    input logic                        count_busy,
+    input logic                        count_valid
 );
 
   localparam int QueueDepth = 8;
@@ -150,6 +154,30 @@ module sj_planner_chk
 
   tweak_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) twk_credit_q <= seg_count);
+
+  // A stealing chunk's count is ready within ten cycles of its first
+  // segment, and its header never meets a first segment's header
+  logic [3:0] count_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_age_q <= '0;
+    end else if (count_start) begin
+      count_age_q <= '0;
+    end else if (count_busy && !count_valid && count_age_q != '1) begin
+      count_age_q <= count_age_q + 1'b1;
+    end
+  end
+
+  count_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_busy && !count_valid |-> count_age_q < 4'd9);
+
+  count_not_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) count_start |-> !count_busy);
+
+  late_header_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !(push && needs_hdr));
 
   eg_bytes_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_eg_hdr_valid |-> ctx_eg_hdr.bytes != '0);

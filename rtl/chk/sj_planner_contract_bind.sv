@@ -35,6 +35,7 @@ module sj_planner_contract_bind
     logic [CtxW-1:0] chunk_ctx;
     logic [EgBytesW-1:0] chunk_eg_bytes;
     logic chunk_io_end;
+    logic chunk_hdr_late;
     logic [ChunkCntW-1:0] chunks_open;
 
     sj_seg_contract #(
@@ -59,6 +60,7 @@ module sj_planner_contract_bind
         .chunk_ctx     (chunk_ctx),
         .chunk_eg_bytes(chunk_eg_bytes),
         .chunk_io_end  (chunk_io_end),
+        .chunk_hdr_late(chunk_hdr_late),
         .chunks_open   (chunks_open),
         .io_open       ()
     );
@@ -77,6 +79,7 @@ module sj_planner_contract_bind
         .chunk_ctx     (chunk_ctx),
         .chunk_eg_bytes(chunk_eg_bytes),
         .chunk_io_end  (chunk_io_end),
+        .chunk_hdr_late(chunk_hdr_late),
         .chunks_open   (chunks_open)
     );
   end

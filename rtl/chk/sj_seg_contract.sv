@@ -3,7 +3,8 @@
 // writes and the segments that have left, and check every segment against
 // it: chunk order, own context, byte counts, unit, open bytes and the marks
 // the place calls for. The outputs give the chunk's egress byte count for
-// the egress header contract.
+// the egress header contract, and whether its header may follow its first
+// segment, as for a chunk of a stealing I/O that is cut normally.
 `include "sj_contract.svh"
 
 module sj_seg_contract
@@ -43,6 +44,7 @@ module sj_seg_contract
     output logic [     CtxW-1:0] chunk_ctx,
     output logic [ EgBytesW-1:0] chunk_eg_bytes,
     output logic                 chunk_io_end,
+    output logic                 chunk_hdr_late,
     output logic [ChunkCntW-1:0] chunks_open,
 
     // Contexts with bytes of their I/O still to come
@@ -104,6 +106,7 @@ module sj_seg_contract
   logic over_q;
   logic wrap_q;
   logic io_end_q;
+  logic hdr_late_q;
   logic [ChunkBytesW-1:0] rem_q;
   logic [EgBytesW-1:0] eg_sum_q;
   logic pieces_seen_q;
@@ -231,6 +234,7 @@ module sj_seg_contract
   assign chunk_ctx = head.ctx;
   assign chunk_eg_bytes = eg_sum_q + seg_eg;
   assign chunk_io_end = first ? over || (live && IoBytesW'(rem) == place.left) : io_end_q;
+  assign chunk_hdr_late = first ? cut && place.steal : hdr_late_q;
   assign chunks_open = count_q;
 
   // Chunk order, context and byte counts
@@ -319,6 +323,7 @@ module sj_seg_contract
       over_q            <= 1'b0;
       wrap_q            <= 1'b0;
       io_end_q          <= 1'b0;
+      hdr_late_q        <= 1'b0;
       rem_q             <= '0;
       eg_sum_q          <= '0;
       pieces_seen_q     <= 1'b0;
@@ -331,6 +336,7 @@ module sj_seg_contract
       over_q            <= over;
       wrap_q            <= at_max;
       io_end_q          <= chunk_io_end;
+      hdr_late_q        <= chunk_hdr_late;
       rem_q             <= rem - exp_bytes;
       eg_sum_q          <= exp_last ? '0 : chunk_eg_bytes;
       pieces_seen_q     <= !exp_last && (pieces_seen_q || pieces);

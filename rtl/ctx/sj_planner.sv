@@ -6,9 +6,9 @@
 // advanced record back with the chunk's last segment. Held records take that
 // write-back when it hits their context, so back-to-back chunks of one context
 // cost no cycle. An I/O whose units have a tail gets one segment per unit with
-// the stealing flags, and its egress count is worked out over a few cycles
-// before the chunk's first segment, because the chunk end has to be reduced
-// modulo the unit size.
+// the stealing flags. Its egress count needs the chunk end modulo the unit
+// size, so its header is worked out beside the chunk's segments and queued
+// after its first one.
 module sj_planner
   import sj_pkg::*;
 #(
@@ -58,7 +58,6 @@ module sj_planner
 
   localparam int RecW = $bits(plan_rec_t);
   localparam int SegEntryW = $bits(seg_t) + 1;
-  localparam int EgHdrW = $bits(eg_hdr_t);
   localparam int IoHighW = IoBytesW - ChunkBytesW;
 
   typedef enum logic [1:0] {
@@ -73,6 +72,15 @@ module sj_planner
     logic needs_hdr;
     seg_t seg;
   } seg_entry_t;
+
+  // Egress header queue entry. late marks the header of a stealing chunk,
+  // queued after the chunk's first segment.
+  typedef struct packed {
+    logic    late;
+    eg_hdr_t hdr;
+  } eg_entry_t;
+
+  localparam int EgEntryW = $bits(eg_entry_t);
 
   // Read stage
   logic read_valid_q;
@@ -197,15 +205,20 @@ module sj_planner
     end
   end
 
-  // Stage moves. A new header only enters while the hold stage is empty.
+  // Stage moves. A new header only enters while the hold stage is empty, and
+  // the cut stage loads the next chunk only once a stealing chunk's egress
+  // header is queued, so headers stay in chunk order.
   logic cut_done;
   logic wb_fire;
   logic cut_free;
   logic cut_load;
   logic read_to_cut;
   logic read_to_hold;
+  logic late_hdr;
+  logic count_busy;
+  logic count_take;
 
-  assign cut_free = !cut_valid_q || cut_done;
+  assign cut_free = (!cut_valid_q || (cut_done && !late_hdr)) && (!count_busy || count_take);
   // Skip one load while an intake write waits behind a write-back, so the
   // next cycle leaves the write port to intake.
   assign cut_load = cut_free && !(intake_plan_wr_valid && wb_fire) &&
@@ -367,42 +380,19 @@ module sj_planner
       .mid_rec    (mid_rec)
   );
 
-  assign seg_last = seg.chunk_last;
+  assign seg_last  = seg.chunk_last;
 
-  // Egress count of a stealing chunk
-  logic prep_needed;
-  logic prep_busy;
-  logic [ChunkBytesW-1:0] eg_prep_q;
+  // Egress header of the chunk. A stealing chunk that is cut normally queues
+  // its first segment at once and its header when the count is done. Every
+  // other chunk queues its header with its first segment.
+  assign late_hdr  = first_cut_q && steal_cut_q && mode == ModeCut;
+  assign eg_io_end = !idle_like && (mode == ModeOverrun || chunk_ends);
 
-  // Taken from a flop so that push_ready does not wait for the mode. Ended
-  // and overrun chunks of a stealing I/O wait for it too, which costs them
-  // two cycles and nothing else.
-  assign prep_needed = cut_valid_q && first_cut_q && steal_cut_q;
-
-  sj_planner_count u_count (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cut_load   (cut_load),
-      .prep_needed(prep_needed),
-      .unit_bytes (rec_cut_q.unit_bytes),
-      .open_plus  (open_plus),
-      .in_unit    (in_unit),
-      .exact      (exact),
-      .spill      (spill),
-      .past_held  (past_held),
-      .held_here  (held_here),
-      .prep_busy  (prep_busy),
-      .eg_prep_q  (eg_prep_q)
-  );
-
-  // Egress header of the chunk, queued with its first segment
   always_comb begin
     if (idle_like) begin
       eg_bytes = bytes_cut_q;
     end else if (mode == ModeOverrun) begin
       eg_bytes = open_plus + (split_now ? ChunkBytesW'(16) : '0);
-    end else if (rec_cut_q.steal) begin
-      eg_bytes = eg_prep_q;
     end else if (chunk_ends) begin
       eg_bytes = open_plus;
     end else begin
@@ -412,15 +402,17 @@ module sj_planner
 
   // The count is nonzero when the chunk ends its I/O or completes a block.
   // In the first cycle rem_cut_q is the chunk's byte count, so reach tells
-  // the second without waiting for open_plus.
-  assign eg_io_end = !idle_like && (mode == ModeOverrun || chunk_ends);
+  // the second without waiting for open_plus. A stealing chunk's segments
+  // take out_last from their own place and never read eg_nonzero.
   always_comb begin
     if (idle_like) begin
       hdr_due = bytes_cut_q != '0;
-    end else if (eg_io_end) begin
+    end else if (mode == ModeOverrun) begin
       hdr_due = 1'b1;
-    end else if (rec_cut_q.steal) begin
-      hdr_due = eg_prep_q != '0;
+    end else if (steal_cut_q) begin
+      hdr_due = 1'b0;
+    end else if (chunk_ends) begin
+      hdr_due = 1'b1;
     end else begin
       hdr_due = reach;
     end
@@ -447,12 +439,44 @@ module sj_planner
   logic seg_pop;
   logic eg_pop;
 
-  assign push_ready = cut_valid_q && !prep_busy && seg_in_ready && (!needs_hdr || eg_in_ready) &&
+  assign push_ready = cut_valid_q && seg_in_ready && (!needs_hdr || eg_in_ready) &&
                       (!(seg_last && needs_wb) || rec_wr_ready);
   assign twk_req_valid = push_ready && seg.tq_pop;
   assign push = push_ready && (!seg.tq_pop || twk_req_ready);
   assign cut_done = push && seg_last;
   assign wb_fire = cut_done && needs_wb;
+
+  // Egress count of a stealing chunk
+  logic count_start;
+  logic count_valid;
+  logic [ChunkBytesW-1:0] count_bytes;
+  logic count_io_end;
+  logic late_push;
+
+  assign count_start = push && late_hdr;
+
+  sj_planner_count u_count (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .count_start (count_start),
+      .open_plus   (open_plus),
+      .io_end      (eg_io_end),
+      .in_unit     (in_unit),
+      .exact       (exact),
+      .spill       (spill),
+      .past_held   (past_held),
+      .held_here   (held_here),
+      .unit_bytes  (rec_cut_q.unit_bytes),
+      .count_busy  (count_busy),
+      .count_valid (count_valid),
+      .count_bytes (count_bytes),
+      .count_io_end(count_io_end),
+      .count_take  (count_take)
+  );
+
+  // A chunk with a zero count gets no header
+  assign late_push  = count_valid && count_bytes != '0;
+  assign count_take = count_valid && (count_bytes == '0 || eg_in_ready);
 
   always_comb begin
     twk_req.first = 1'b0;
@@ -504,40 +528,64 @@ module sj_planner
 
   // The egress header leaves entry 0 of a head FIFO with no read multiplexer
   // behind it, because the large layout missed timing on ctx_eg_hdr after
-  // the clock tree.
+  // the clock tree. A late header never meets a first segment's header in
+  // one cycle, because the next chunk loads only once the count is taken.
+  eg_entry_t eg_in;
+  eg_entry_t eg_head;
+
+  always_comb begin
+    eg_in.late = count_valid;
+    eg_in.hdr.ctx = ctx_cut_q;
+    if (count_valid) begin
+      eg_in.hdr.bytes  = count_bytes;
+      eg_in.hdr.io_end = count_io_end;
+    end else begin
+      eg_in.hdr.bytes  = eg_bytes;
+      eg_in.hdr.io_end = eg_io_end;
+    end
+  end
+
   sj_head_fifo #(
-      .Width(EgHdrW),
+      .Width(EgEntryW),
       .Depth(2)
   ) u_eg_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push && needs_hdr),
+      .in_valid ((push && needs_hdr) || late_push),
       .in_ready (eg_in_ready),
-      .in_data  ({ctx_cut_q, eg_bytes, eg_io_end}),
+      .in_data  (eg_in),
       .out_valid(ctx_eg_hdr_valid),
       .out_ready(eg_ctx_hdr_ready),
-      .out_data (ctx_eg_hdr),
+      .out_data (eg_head),
       .count    (eg_count)
   );
+
+  assign ctx_eg_hdr = eg_head.hdr;
 
   // A chunk's first segment leaves no earlier than its egress header, and a
   // tq_pop segment after its tweak request has left. The credits count
   // headers and requests that left ahead of their segment. A segment that
   // still waits for its header is offered with hdr_wait, and sj_top lets it
   // through in the cycle the header is taken, so the egress handshake never
-  // reaches a port of this unit.
+  // reaches a port of this unit. A late header belongs to an earlier chunk,
+  // so it earns no credit, and a waiting segment is not offered while one is
+  // at the head.
   logic [1:0] hdr_credit_q;
   logic [1:0] twk_credit_q;
   logic seg_hdr_ok;
   logic seg_twk_ok;
   logic seg_valid;
   logic twk_pop;
+  logic eg_pop_own;
+  logic late_ahead;
 
   assign eg_pop = ctx_eg_hdr_valid && eg_ctx_hdr_ready;
+  assign eg_pop_own = eg_pop && !eg_head.late;
+  assign late_ahead = ctx_eg_hdr_valid && eg_head.late;
   assign twk_pop = ctx_twk_req_valid && twk_ctx_req_ready;
   assign seg_twk_ok = !seg_head.seg.tq_pop || twk_credit_q != '0;
   assign seg_hdr_ok = !ctx_ing_seg_hdr_wait || eg_pop;
-  assign ctx_ing_seg_offer = seg_head_valid && seg_twk_ok;
+  assign ctx_ing_seg_offer = seg_head_valid && seg_twk_ok && !(ctx_ing_seg_hdr_wait && late_ahead);
   assign ctx_ing_seg_hdr_wait = seg_head_valid && seg_head.needs_hdr && hdr_credit_q == '0;
   assign seg_valid = ctx_ing_seg_offer && seg_hdr_ok;
   assign ctx_ing_seg = seg_head.seg;
@@ -548,8 +596,8 @@ module sj_planner
       hdr_credit_q <= '0;
       twk_credit_q <= '0;
     end else begin
-      if (eg_pop != (seg_pop && seg_head.needs_hdr)) begin
-        hdr_credit_q <= eg_pop ? hdr_credit_q + 1'b1 : hdr_credit_q - 1'b1;
+      if (eg_pop_own != (seg_pop && seg_head.needs_hdr)) begin
+        hdr_credit_q <= eg_pop_own ? hdr_credit_q + 1'b1 : hdr_credit_q - 1'b1;
       end
       if (twk_pop != (seg_pop && seg_head.seg.tq_pop)) begin
         twk_credit_q <= twk_pop ? twk_credit_q + 1'b1 : twk_credit_q - 1'b1;

@@ -59,8 +59,10 @@ struct ChunkHdr {
 
 // Expected segment with the model's own bookkeeping beside the port fields
 struct Seg : sj_plan::PlanSeg {
-  // Ordering against the other outputs of the same direction
+  // Ordering against the other outputs of the same direction. A stealing
+  // chunk's egress header may follow its first segment.
   long eg_index = -1;
+  bool eg_late = false;
   long twk_index = -1;
   // Last segment of the chunk that ends the I/O
   bool ends_io = false;
@@ -524,6 +526,7 @@ class Model {
       }
     }
 
+    segs.front().eg_late = true;
     push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     io.pos = unsigned(q);
   }

@@ -48,6 +48,8 @@ const Layout kErr{8, 5};
 // Earliest descriptor handshake after desc_valid, whole-block and tailed units
 constexpr long kIntakeCycles = 5;
 constexpr long kIntakeTailedCycles = 39;
+// Cycles from a stealing chunk's first segment until the port shows a header
+constexpr long kLateHeaderCycles = 10;
 
 u64 get_bits(const uint32_t* w, int lsb, int width) {
   u64 v = 0;
@@ -250,6 +252,7 @@ enum Cover {
   kCovSplitInTail,
   kCovUnalignedTail,
   kCovBlockTail,
+  kCovLateEgHeader,
   kCovCount
 };
 
@@ -264,7 +267,7 @@ const char* const kCoverName[kCovCount] = {
     "err-steal-split", "hold",         "tail",          "hold-and-tail",  "tail-own-chunk",
     "tail-split",   "chunk-ends-at-held", "held-only-last", "carry-only",  "overrun-held",
     "start-at-held", "mid-start-tail-end", "split-start", "split-after-held", "split-in-tail",
-    "unaligned-tail", "block-tail"};
+    "unaligned-tail", "block-tail", "late-eg-header"};
 
 class Bench {
  public:
@@ -331,6 +334,8 @@ class Bench {
   std::deque<Pending> free_q_[2];
   std::deque<unsigned> planned_[2];
   long eg_seen_[2] = {0, 0};
+  // Headers that follow their chunk's first segment: index and that cycle
+  std::deque<std::pair<long, long>> late_eg_[2];
   long twk_seen_[3] = {0, 0, 0};
   long segs_seen_ = 0;
   long cover_[kCovCount] = {};
@@ -583,6 +588,7 @@ class Bench {
       free_q_[d].clear();
       planned_[d].clear();
       eg_seen_[d] = 0;
+      late_eg_[d].clear();
     }
     for (long& t : twk_seen_) t = 0;
     recent_hdr_[0].clear();
@@ -1061,6 +1067,16 @@ class Bench {
         eg_seen_[d]++;
         checks_++;
       }
+      // A late header is shown within kLateHeaderCycles of its first segment,
+      // unless an earlier header waits at the port
+      auto& late = late_eg_[d];
+      while (!late.empty() && late.front().first < eg_seen_[d]) late.pop_front();
+      if (!late.empty()) {
+        const long age = cycle_ - late.front().second;
+        if (age >= kLateHeaderCycles && !((dut_->ctx_eg_hdr_valid >> d) & 1)) {
+          fail(fmt("dir %d no egress header %ld cycles after a stealing chunk's first segment", d, age));
+        }
+      }
     }
 
     // Tweak requests
@@ -1151,7 +1167,9 @@ class Bench {
         cover_[kCovOverrunHeld] += got.tail && got.fail && got.chunk_first && !got.chunk_last;
         if (got.tail && !got.fail && got.ctx < num_ctx_) tails_seen_ |= 1u << (model_->io(got.ctx).unit_bytes % 16);
         if (want.eg_index >= 0 && eg_seen_[d] <= want.eg_index) {
-          fail(fmt("dir %d first segment of ctx %u before its egress header", d, got.ctx));
+          if (!want.eg_late) fail(fmt("dir %d first segment of ctx %u before its egress header", d, got.ctx));
+          late_eg_[d].push_back({want.eg_index, cycle_});
+          cover_[kCovLateEgHeader]++;
         }
         if (want.twk_index >= 0 && twk_seen_[d] <= want.twk_index) {
           fail(fmt("dir %d tq_pop segment of ctx %u before its tweak request", d, got.ctx));

@@ -79,6 +79,7 @@ struct Chunk {
   int bytes = 0;
   bool io_end = false;
   uint64_t release = 0;  // first cycle its pieces may be sent
+  bool early = false;    // pieces may go before the header, as for a stealing chunk
   std::deque<Piece> pieces;
 };
 
@@ -108,6 +109,7 @@ struct Phase {
   double steal_prob = 0.0;    // a full piece goes as C_{m-1}, the next as C_m
   double stray_prob = 0.0;    // an idle lane carries a held block or a tail
   double hdr_prob = 0.7;      // a header is offered
+  double early_prob = 0.0;    // per cycle, the next chunk's pieces stop waiting for its header
   double io_end_prob = 0.3;
   Ready ready = Ready::kRandom;
   double ready_prob = 0.7;
@@ -361,6 +363,18 @@ inline void Harness::drive() {
     while (chunks_made_ < phase_.chunks && hdr_queue_.size() < 2 * kHeaderDepth) make_chunk();
   }
 
+  // A chunk's pieces may go ahead of its header once every earlier chunk's
+  // pieces may go, so that they stay in chunk order
+  for (Chunk& chunk : hdr_queue_) {
+    if (chunk.early) continue;
+    if (chance(phase_.early_prob)) {
+      chunk.early = true;
+      chunk.release = cycle_ + 1;
+      sendable_.push_back(chunk);
+    }
+    break;
+  }
+
   // Header, held until accepted
   if (!hdr_offered_ && !hdr_queue_.empty()) hdr_offered_ = chance(phase_.hdr_prob);
   top_->ctx_eg_hdr_valid = hdr_offered_;
@@ -524,8 +538,10 @@ inline void Harness::sample() {
   if (top_->ctx_eg_hdr_valid && top_->eg_ctx_hdr_ready) {
     Chunk chunk = hdr_queue_.front();
     hdr_queue_.pop_front();
-    chunk.release = cycle_ + 1;
-    sendable_.push_back(chunk);
+    if (!chunk.early) {
+      chunk.release = cycle_ + 1;
+      sendable_.push_back(chunk);
+    }
     hdr_offered_ = false;
     headers_in_++;
     last_progress_ = cycle_;
@@ -814,6 +830,14 @@ inline std::vector<Phase> Harness::standard_phases() {
   shorts.short_prob = 0.8;
   shorts.ready_prob = 0.9;
   phases.push_back(shorts);
+
+  Phase early = random;
+  early.name = "pieces_before_headers";
+  early.chunks = 800;
+  early.max_bytes = 200;
+  early.hdr_prob = 0.05;
+  early.early_prob = 0.5;
+  phases.push_back(early);
 
   Phase reset = random;
   reset.name = "reset_mid_traffic";
