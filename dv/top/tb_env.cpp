@@ -302,6 +302,7 @@ void Env::assert_reset() {
   rst_n_ = false;
   timing_data_[kEnc].clear();
   timing_data_[kDec].clear();
+  ended_timing_.clear();
   clear_agents();
   model_.reset();
   for (auto& io : tracks_) io = IoTrack{};
@@ -814,6 +815,13 @@ uint64_t Env::first_beat_cycle(int64_t id) const {
 }
 
 uint64_t Env::io_end_cycle(uint32_t ctx) const { return ctx_free_cycle_.at(ctx); }
+
+ByteTiming Env::byte_timing(uint32_t ctx) const {
+  const IoTrack& io = tracks_.at(ctx);
+  if (io.active) return ByteTiming{io.in_cycle, io.out_cycle, io.out_beat};
+  auto it = ended_timing_.find(ctx);
+  return it != ended_timing_.end() ? it->second : ByteTiming{};
+}
 
 // APB master
 void Env::drive_apb() {
@@ -1553,6 +1561,7 @@ void Env::update_exposure(IoTrack& io) {
 
 void Env::close_track(uint32_t ctx) {
   IoTrack& io = tracks_[ctx];
+  if (timing_) ended_timing_[ctx] = ByteTiming{io.in_cycle, io.out_cycle, io.out_beat};
   if (io.exposed) {
     bool failed = false;
     std::set<uint32_t> codes;

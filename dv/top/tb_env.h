@@ -144,6 +144,14 @@ struct ChunkTiming {
   std::vector<uint64_t> out_cycles;
 };
 
+// Cycle stamps of every byte of an I/O in stream order. `out_beat` counts the egress beats of
+// the direction, so two bytes with the same count left in one beat.
+struct ByteTiming {
+  std::vector<uint64_t> in_cycle;
+  std::vector<uint64_t> out_cycle;
+  std::vector<uint64_t> out_beat;
+};
+
 class Env {
  public:
   Env(VerilatedContext* context, const std::string& test, uint64_t seed);
@@ -244,6 +252,8 @@ class Env {
   Bytes& captured(int dir, uint32_t ctx) { return capture_data_[dir][ctx]; }
   void set_timing(bool on) { timing_ = on; }
   std::map<uint64_t, ChunkTiming>& timing(int dir) { return timing_data_[dir]; }
+  // The running I/O of a context, or its last one when it has ended with timing on
+  ByteTiming byte_timing(uint32_t ctx) const;
   uint64_t egress_beats(int dir) const { return egress_beats_[dir]; }
   const EgressBeat& last_egress_beat(int dir) const { return last_egress_beat_[dir]; }
   // Ingress cycles lost to the testbench (head chunk waiting for its descriptor) and to the
@@ -405,6 +415,7 @@ class Env {
   std::map<uint32_t, Bytes> capture_data_[2];
   bool timing_ = false;
   std::map<uint64_t, ChunkTiming> timing_data_[2];
+  std::map<uint32_t, ByteTiming> ended_timing_;
   uint64_t egress_beats_[2] = {0, 0};
   EgressBeat last_egress_beat_[2];
   uint64_t ingress_beats_[2] = {0, 0};

@@ -481,6 +481,354 @@ void latency(Env& env) {
   env.check(worst_first <= 40 && worst_later <= 40, text);
 }
 
+// A full block or a tail of an I/O, by byte offset in the I/O
+struct Piece {
+  uint32_t first = 0;
+  uint32_t bytes = 0;
+  uint32_t unit_first = 0;  // offset of its unit's first byte, 0 for the I/O's first unit
+  uint32_t index = 0;       // block number in the unit
+  bool held = false;        // C_{m-1} of a unit with a tail
+  bool tail = false;
+};
+
+// Pieces of an I/O that starts at a unit's first block
+std::vector<Piece> pieces_of(uint32_t unit_bytes, uint32_t io_bytes) {
+  std::vector<Piece> pieces;
+  const uint32_t full = unit_bytes / 16;
+  const bool stealing = unit_bytes % 16 != 0;
+  uint32_t offset = 0;
+  uint32_t unit_first = 0;
+  uint32_t index = 0;
+  while (offset < io_bytes) {
+    Piece piece;
+    piece.first = offset;
+    piece.unit_first = unit_first;
+    piece.index = index;
+    piece.tail = index == full;
+    piece.held = stealing && index + 1 == full;
+    piece.bytes = piece.tail ? unit_bytes % 16 : 16;
+    pieces.push_back(piece);
+    offset += piece.bytes;
+    index++;
+    if (index == full + (stealing ? 1 : 0)) {
+      index = 0;
+      unit_first = offset;
+    }
+  }
+  return pieces;
+}
+
+// One I/O of a latency case. Blocks completed by bytes from..to of the I/O are measured.
+struct Watch {
+  std::string label;
+  uint32_t ctx = 0;
+  int dir = kEnc;
+  uint32_t unit_bytes = 0;
+  uint32_t io_bytes = 0;
+  uint32_t from = 0;
+  uint32_t to = 0;
+  uint32_t expect_small = 0;  // blocks held to the limit, by build
+  uint32_t expect_large = 0;
+};
+
+struct Figure {
+  std::string text;
+  uint32_t measured = 0;
+  uint32_t expected = 0;
+  uint64_t worst = 0;
+};
+
+constexpr uint64_t kLatencyLimit = 40;
+
+uint64_t last_of(const std::vector<uint64_t>& cycles, const Piece& piece) {
+  auto first = cycles.begin() + piece.first;
+  return *std::max_element(first, first + piece.bytes);
+}
+
+// Worst latency over the blocks of each watched chunk that the 40-cycle limit holds. Left out
+// are both pieces of a stealing pair, a block that follows a pair of its own direction in stream
+// order until the pair has left, in the large build a block that shares an egress beat with
+// C_{m-1}, and a block of a unit that no earlier chunk started, because that unit's tweak is
+// made while the chunk streams.
+std::vector<Figure> measure(Env& env, const std::vector<Watch>& watches) {
+  struct Pair {
+    int dir;
+    size_t watch;
+    uint32_t tail_first;
+    uint64_t tail_in;
+    uint64_t left;
+  };
+  std::vector<ByteTiming> timings;
+  std::vector<std::vector<Piece>> layouts;
+  std::vector<Pair> pairs;
+  for (size_t w = 0; w < watches.size(); w++) {
+    const Watch& watch = watches[w];
+    timings.push_back(env.byte_timing(watch.ctx));
+    const ByteTiming& t = timings.back();
+    if (t.in_cycle.size() != watch.io_bytes || t.out_cycle.size() != watch.io_bytes ||
+        t.out_beat.size() != watch.io_bytes) {
+      env.fail(format("%s: cycle stamps of %zu bytes in and %zu out, the I/O has %u",
+                      watch.label.c_str(), t.in_cycle.size(), t.out_cycle.size(), watch.io_bytes));
+    }
+    layouts.push_back(pieces_of(watch.unit_bytes, watch.io_bytes));
+    const std::vector<Piece>& pieces = layouts.back();
+    for (size_t k = 0; k + 1 < pieces.size(); k++) {
+      if (!pieces[k].held) continue;
+      const Piece& tail = pieces[k + 1];
+      pairs.push_back(Pair{watch.dir, w, tail.first, last_of(t.in_cycle, tail),
+                           std::max(last_of(t.out_cycle, pieces[k]), last_of(t.out_cycle, tail))});
+    }
+  }
+
+  std::vector<Figure> figures;
+  for (size_t w = 0; w < watches.size(); w++) {
+    const Watch& watch = watches[w];
+    const ByteTiming& t = timings[w];
+    const std::vector<Piece>& pieces = layouts[w];
+    std::set<uint64_t> held_beats;
+    for (const Piece& piece : pieces) {
+      if (!piece.held) continue;
+      for (uint32_t i = piece.first; i < piece.first + piece.bytes; i++) {
+        held_beats.insert(t.out_beat[i]);
+      }
+    }
+
+    Figure figure;
+    figure.expected = kLanes == 1 ? watch.expect_small : watch.expect_large;
+    uint32_t worst_block = 0;
+    for (const Piece& piece : pieces) {
+      const uint32_t end = piece.first + piece.bytes;
+      if (end <= watch.from || end > watch.to) continue;
+      if (piece.held || piece.tail || piece.unit_first >= watch.from) continue;
+      const uint64_t in = last_of(t.in_cycle, piece);
+      const uint64_t out = last_of(t.out_cycle, piece);
+      bool behind_pair = false;
+      for (const Pair& pair : pairs) {
+        if (pair.dir != watch.dir) continue;
+        const bool follows = pair.watch == w ? piece.first > pair.tail_first : in > pair.tail_in;
+        behind_pair = behind_pair || (follows && in <= pair.left);
+      }
+      if (behind_pair) continue;
+      bool shares = false;
+      for (uint32_t i = piece.first; kLanes > 1 && i < end; i++) {
+        shares = shares || held_beats.count(t.out_beat[i]) != 0;
+      }
+      if (shares) continue;
+
+      env.check(in != 0 && out > in,
+                format("%s: block %u of the unit at byte %u has cycles %" PRIu64 " in and %" PRIu64
+                       " out",
+                       watch.label.c_str(), piece.index, piece.unit_first, in, out));
+      if (out - in > figure.worst) {
+        figure.worst = out - in;
+        worst_block = piece.index;
+      }
+      figure.measured++;
+    }
+    figure.text = format("%s %s %s: worst %" PRIu64 " cycles (block %u) over %u blocks "
+                         "(expected %u, limit %" PRIu64 ")",
+                         kLanes == 1 ? "small" : "large", dir_name(watch.dir),
+                         watch.label.c_str(), figure.worst, worst_block, figure.measured,
+                         figure.expected, kLatencyLimit);
+    figures.push_back(figure);
+  }
+  return figures;
+}
+
+void judge(Env& env, const std::vector<Figure>& figures) {
+  for (const Figure& figure : figures) env.note(figure.text);
+  for (const Figure& figure : figures) {
+    env.check(figure.measured == figure.expected && figure.measured > 0,
+              "blocks measured: " + figure.text);
+    env.check(figure.worst <= kLatencyLimit, "latency: " + figure.text);
+  }
+}
+
+void start_latency(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.set_ready(Ready::Always);
+  env.set_timing(true);
+  env.load_key(0, false, env.random_key(false));
+}
+
+// Sends an I/O's bytes as chunks of the given sizes, each chunk waiting until the last drained
+void send_cut(Env& env, int dir, uint32_t ctx, const Bytes& payload, uint32_t& done,
+              std::vector<uint32_t> sizes, int64_t desc = -1) {
+  for (uint32_t size : sizes) {
+    env.post_chunk(dir, ctx, Bytes(payload.begin() + done, payload.begin() + done + size),
+                   done == 0 ? desc : -1);
+    done += size;
+  }
+}
+
+// Latency of a chunk that follows an idle engine inside a unit whose tweak is ready, for units
+// with a tail and one of 4104 bytes that takes two chunks
+void latency_units(Env& env) {
+  start_latency(env);
+  const uint32_t unit_sizes[] = {520, 100, 4104};
+  for (uint32_t ns = 0; ns < 3; ns++) {
+    env.commit_ns(ns, rotation_ns(0, 1, unit_sizes[ns], 0, 1u << 20));
+  }
+
+  // Measured chunk after a warm-up chunk, by unit size. A chunk inside the unit starts on a
+  // block or inside one, and a chunk into the next unit ends at the next unit's end or at the
+  // 4096-byte limit.
+  struct Shape {
+    const char* kind;
+    uint32_t warm;
+    uint32_t chunk;
+    uint32_t expect_small;
+    uint32_t expect_large;
+  };
+  struct UnitCase {
+    uint32_t unit_bytes;
+    Shape shapes[3];
+  };
+  // The large build leaves out C_{m-2}, which shares its egress beat with C_{m-1}
+  const UnitCase cases[] = {
+      {520, {{"chunk inside a unit", 32, 448, 28, 28},
+             {"chunk from inside a block", 40, 440, 28, 28},
+             {"chunk into the next unit", 32, 1008, 29, 28}}},
+      {100, {{"chunk inside a unit", 32, 48, 3, 3},
+             {"chunk from inside a block", 40, 40, 3, 3},
+             {"chunk into the next unit", 32, 168, 3, 2}}},
+      {4104, {{"chunk inside a unit", 32, 448, 28, 28},
+              {"chunk from inside a block", 40, 440, 28, 28},
+              {"chunk into the next unit", 32, 4096, 253, 252}}},
+  };
+
+  std::vector<Figure> figures;
+  uint32_t ctx = 1;
+  for (int dir = 0; dir < 2; dir++) {
+    for (uint32_t ns = 0; ns < 3; ns++) {
+      const UnitCase& unit_case = cases[ns];
+      for (const Shape& shape : unit_case.shapes) {
+        const uint32_t io_bytes = 2 * unit_case.unit_bytes;
+        const uint64_t unit = env.rand_range(0, (1u << 20) - 2);
+        int64_t id = env.post_desc(make_desc(ctx, dir, ns, unit, io_bytes));
+        Bytes payload = env.random_bytes(io_bytes);
+        uint32_t done = 0;
+        send_cut(env, dir, ctx, payload, done, {shape.warm}, id);
+        env.drain();
+        env.run(300);
+
+        send_cut(env, dir, ctx, payload, done, {shape.chunk});
+        env.drain();
+        std::vector<uint32_t> rest;
+        for (uint32_t left = io_bytes - done; left > 0; left -= rest.back()) {
+          rest.push_back(std::min(left, sj::kMaxChunkBytes));
+        }
+        send_cut(env, dir, ctx, payload, done, rest);
+        env.drain();
+        env.expect_ctx_error(ctx, sj::kErrNone);
+
+        Watch watch;
+        watch.label = format("%u-byte units, %s", unit_case.unit_bytes, shape.kind);
+        watch.ctx = ctx;
+        watch.dir = dir;
+        watch.unit_bytes = unit_case.unit_bytes;
+        watch.io_bytes = io_bytes;
+        watch.from = shape.warm;
+        watch.to = shape.warm + shape.chunk;
+        watch.expect_small = shape.expect_small;
+        watch.expect_large = shape.expect_large;
+        std::vector<Figure> some = measure(env, {watch});
+        figures.insert(figures.end(), some.begin(), some.end());
+        ctx++;
+      }
+    }
+  }
+  env.check_status_regs();
+  judge(env, figures);
+}
+
+// Latency of a chunk whose blocks stream while a unit starts, in the other direction or
+// further on in the same chunk. 4096-byte units, so no block is in a stealing pair.
+void latency_shared(Env& env) {
+  start_latency(env);
+  env.commit_ns(0, rotation_ns(0, 1, 4096, 0, 1u << 20));
+  const uint32_t io_bytes = 8192;
+
+  struct Stream {
+    int dir;
+    const char* kind;
+    uint32_t warm;   // bytes before the idle stretch, as chunks of at most 4096 bytes
+    uint32_t chunk;  // measured chunk
+    uint32_t expect;
+  };
+  // A chunk that starts at byte 4032 has four blocks of a ready unit before the next unit starts
+  const std::vector<Stream> cases[] = {
+      {{kEnc, "chunk inside a unit beside a read unit start", 32, 448, 28},
+       {kDec, "chunk into the next unit beside a write chunk", 4032, 2048, 4}},
+      {{kDec, "chunk inside a unit beside a write unit start", 32, 448, 28},
+       {kEnc, "chunk into the next unit beside a read chunk", 4032, 2048, 4}},
+      {{kEnc, "chunk into the next unit", 3840, 1024, 16}},
+      {{kDec, "chunk into the next unit", 3840, 1024, 16}},
+  };
+
+  std::vector<Figure> figures;
+  uint32_t ctx = 1;
+  for (const std::vector<Stream>& streams : cases) {
+    std::vector<Watch> watches;
+    std::vector<Bytes> payloads;
+    std::vector<uint32_t> done;
+    for (const Stream& stream : streams) {
+      int64_t id = env.post_desc(
+          make_desc(ctx, stream.dir, 0, env.rand_range(0, (1u << 20) - 2), io_bytes));
+      payloads.push_back(env.random_bytes(io_bytes));
+      done.push_back(0);
+      std::vector<uint32_t> warm;
+      for (uint32_t left = stream.warm; left > 0; left -= warm.back()) {
+        warm.push_back(std::min(left, sj::kMaxChunkBytes));
+      }
+      send_cut(env, stream.dir, ctx, payloads.back(), done.back(), warm, id);
+
+      Watch watch;
+      watch.label = format("4096-byte units, %s", stream.kind);
+      watch.ctx = ctx;
+      watch.dir = stream.dir;
+      watch.unit_bytes = 4096;
+      watch.io_bytes = io_bytes;
+      watch.from = stream.warm;
+      watch.to = stream.warm + stream.chunk;
+      watch.expect_small = stream.expect;
+      watch.expect_large = stream.expect;
+      watches.push_back(watch);
+      ctx++;
+    }
+    env.drain();
+    env.run(300);
+
+    // Both measured chunks offered from the same cycle
+    for (size_t k = 0; k < streams.size(); k++) {
+      send_cut(env, streams[k].dir, watches[k].ctx, payloads[k], done[k], {streams[k].chunk});
+    }
+    env.drain();
+    if (watches.size() == 2) {
+      const uint64_t first[2] = {env.byte_timing(watches[0].ctx).in_cycle.at(watches[0].from),
+                                 env.byte_timing(watches[1].ctx).in_cycle.at(watches[1].from)};
+      env.check(first[0] == first[1],
+                format("%s: measured chunks start in cycles %" PRIu64 " and %" PRIu64,
+                       watches[0].label.c_str(), first[0], first[1]));
+    }
+    for (size_t k = 0; k < streams.size(); k++) {
+      std::vector<uint32_t> rest;
+      for (uint32_t left = io_bytes - done[k]; left > 0; left -= rest.back()) {
+        rest.push_back(std::min(left, sj::kMaxChunkBytes));
+      }
+      send_cut(env, streams[k].dir, watches[k].ctx, payloads[k], done[k], rest);
+    }
+    env.drain();
+    for (const Watch& watch : watches) env.expect_ctx_error(watch.ctx, sj::kErrNone);
+
+    std::vector<Figure> some = measure(env, watches);
+    figures.insert(figures.end(), some.begin(), some.end());
+  }
+  env.check_status_regs();
+  judge(env, figures);
+}
+
 // Egress held off while both directions stream whole chunks, so that the egress buffers fill
 // and every credit is out, then released
 void egress_stall(Env& env) {
@@ -521,6 +869,8 @@ const int registered[] = {
     register_test("throughput_large_4k", 110, throughput_large_4k),
     register_test("throughput_large_512", 111, throughput_large_512),
     register_test("latency", 112, latency),
+    register_test("latency_units", 114, latency_units),
+    register_test("latency_shared", 115, latency_shared),
     register_test("egress_stall", 113, egress_stall),
 };
 

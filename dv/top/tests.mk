@@ -20,6 +20,8 @@ TOP_TESTS := \
   small:regs \
   small:throughput_small \
   small:latency \
+  small:latency_units \
+  small:latency_shared \
   small:egress_stall \
   small:alpha_jump \
   small:model_selftest_stealing \
@@ -41,6 +43,8 @@ TOP_TESTS := \
   large:interleave \
   large:errors \
   large:latency \
+  large:latency_units \
+  large:latency_shared \
   large:egress_stall \
   large:throughput_large_4k \
   large:throughput_large_512 \
