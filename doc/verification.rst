@@ -134,6 +134,16 @@ cycles after the write, with egress always ready and with random
 backpressure, and correct pieces of the zeroized slot left egress after
 every write.
 
+The latency tests count from the cycle in which the ingress beat with a
+block's last byte is accepted to the cycle in which the egress beat with its
+last byte is accepted, which gives one figure per block in either build.
+``latency`` still compares beat ``k`` of an egress
+chunk with beat ``k`` of its ingress chunk, which holds because its chunks
+are whole blocks and leave nothing open. The harness keeps the two cycles
+of every byte of an I/O (``byte_timing``). A block whose unit no earlier
+chunk started is not measured, because its tweak is made while the chunk
+streams and the limit holds only with the tweak ready.
+
 Every mismatch stops the test with the direction, context, chunk number,
 beat, and the expected and seen values. ``+keep_going`` prints each
 mismatch and carries on, and ``+trace`` prints every descriptor and chunk.
@@ -269,8 +279,21 @@ Test plan
      - both directions busy, 512-byte chunks, figure printed
    * - latency
      - ``latency``
-     - first and later blocks of a chunk with an idle engine, figure
-       printed
+     - 4 KiB units and both key sizes, one direction at a time, 512-byte
+       chunks each sent after the last has drained, first and later beats
+       of a chunk, figure printed
+   * - latency in units other than 4 KiB
+     - ``latency_units``
+     - 520-, 100- and 4104-byte units in both directions, a chunk inside a
+       unit, one from inside a block and one into the next unit, each after
+       a warm-up chunk and 300 idle cycles, every block the limit holds,
+       worst figure per case and number of blocks checked
+   * - latency beside a unit start
+     - ``latency_shared``
+     - 4 KiB units, a chunk inside a unit streaming while the other
+       direction sends a chunk into its next unit, in both directions, and
+       a chunk into its own next unit in each direction, worst figure per
+       case and number of blocks checked
    * - alpha jump
      - ``alpha_jump``
      - random j in 512-byte and 4 KiB units, j = 2^20 - 1
@@ -439,9 +462,9 @@ Test plan
 Units that are not whole blocks are covered by the stealing tests above and
 by the soak tests, which draw unit sizes of 16 to 8192 bytes by default
 (``+tails=0`` keeps every unit a whole number of blocks). The large build
-runs a subset of the tests: the data tests, errors, latency, its two
-throughput tests, every stealing test, the command tests, the reset tests
-(``reset_mid_traffic``, ``first_cycle_after_reset``,
+runs a subset of the tests: the data tests, errors, the three latency
+tests, its two throughput tests, every stealing test, the command tests,
+the reset tests (``reset_mid_traffic``, ``first_cycle_after_reset``,
 ``first_beat_after_desc``), two soak seeds, the six tests from
 ``cts_stall_release`` to ``zeroize_short_units`` in the table above, and
 ``regs``, ``scopes``, ``recommit_in_flight``, ``key_load``,
