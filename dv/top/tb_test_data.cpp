@@ -652,7 +652,7 @@ void start_latency(Env& env) {
   env.load_key(0, false, env.random_key(false));
 }
 
-// Sends an I/O's bytes as chunks of the given sizes, each chunk waiting until the last drained
+// Queues the next bytes of an I/O as chunks of the given sizes
 void send_cut(Env& env, int dir, uint32_t ctx, const Bytes& payload, uint32_t& done,
               std::vector<uint32_t> sizes, int64_t desc = -1) {
   for (uint32_t size : sizes) {
@@ -662,8 +662,8 @@ void send_cut(Env& env, int dir, uint32_t ctx, const Bytes& payload, uint32_t& d
   }
 }
 
-// Latency of a chunk that follows an idle engine inside a unit whose tweak is ready, for units
-// with a tail and one of 4104 bytes that takes two chunks
+// Latency of a chunk that follows an idle engine inside a unit whose tweak is ready, in units of
+// 520, 100 and 4104 bytes, which all end in a tail
 void latency_units(Env& env) {
   start_latency(env);
   const uint32_t unit_sizes[] = {520, 100, 4104};
