@@ -24,6 +24,7 @@ module sj_planner_chk
     input logic       [           1:0] twk_credit_q,
     input logic       [           1:0] seg_count,
     input logic                        needs_hdr,
+    input logic                        count_load,
     input logic                        count_start,
     input logic                        count_busy,
     input logic                        count_valid
@@ -174,7 +175,7 @@ module sj_planner_chk
     count_busy && !count_valid |-> count_age_q < 4'd9);
 
   count_not_restarted :
-  assert property (@(posedge clk) disable iff (!rst_n) count_start |-> !count_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) count_load |-> !count_busy);
 
   late_header_alone :
   assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !(push && needs_hdr));

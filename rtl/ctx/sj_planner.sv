@@ -447,17 +447,20 @@ module sj_planner
   assign wb_fire = cut_done && needs_wb;
 
   // Egress count of a stealing chunk
+  logic count_load;
   logic count_start;
   logic count_valid;
   logic [ChunkBytesW-1:0] count_bytes;
   logic count_io_end;
   logic late_push;
 
+  assign count_load  = cut_valid_q && first_cut_q;
   assign count_start = push && late_hdr;
 
   sj_planner_count u_count (
       .clk         (clk),
       .rst_n       (rst_n),
+      .count_load  (count_load),
       .count_start (count_start),
       .open_plus   (open_plus),
       .io_end      (eg_io_end),

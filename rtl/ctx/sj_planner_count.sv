@@ -11,7 +11,8 @@ module sj_planner_count
     input logic clk,
     input logic rst_n,
 
-    // First segment of the chunk, pushed in this cycle
+    // First segment of the chunk, on offer and pushed in this cycle
+    input logic                   count_load,
     input logic                   count_start,
     input logic [ChunkBytesW-1:0] open_plus,
     input logic                   io_end,
@@ -103,8 +104,10 @@ module sj_planner_count
     end
   end
 
+  // The place loads while the first segment is on offer, so that push does
+  // not fan out to these flops. Only the state waits for the push.
   always_ff @(posedge clk) begin
-    if (count_start) begin
+    if (count_load) begin
       short_q     <= in_unit && !exact;
       whole_q     <= exact;
       past_held_q <= past_held;
