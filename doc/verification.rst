@@ -353,6 +353,12 @@ Test plan
      - ``cts_throughput``
      - 520-byte units in 520-byte chunks, both directions busy, figure
        printed, no target
+   * - pieces of tailed units ahead of their egress header
+     - ``cts_header_stall``
+     - 96 I/Os of two 520- or 100-byte units on 32 contexts in both
+       directions, chunks of 16 or 32 bytes, egress closed for 1500 cycles
+       four times, so that egress's header queue fills before its buffer
+       and later chunks' pieces arrive before their late header
    * - tailed units against a stalled egress
      - ``cts_stall_release``
      - egress stalled for 100 to 1500 cycles at a time and released for

@@ -544,6 +544,40 @@ void cts_stall_release(Env& env) {
   env.check_status_regs();
 }
 
+// Tailed I/Os in chunks of one or two blocks against an egress that is closed for long
+// stretches. Egress's header queue fills before its piece buffer does, so the pieces of a
+// later chunk reach egress ahead of the chunk's header, which the planner sends late.
+void cts_header_stall(Env& env) {
+  env.start();
+  env.set_gap(0);
+  env.load_key(0, false, env.random_key(false));
+  env.load_key(1, true, env.random_key(true));
+  const uint32_t sizes[] = {520, 100};
+  env.commit_ns(0, linear_ns(0, sizes[0]));
+  env.commit_ns(1, linear_ns(1, sizes[1]));
+  const uint32_t contexts = std::min<uint32_t>(32, env.build().num_ctx);
+  std::vector<IoSpec> ios;
+  for (uint32_t i = 0; i < 96; i++) {
+    const uint32_t ns = i % 2;
+    const int dir = (i / 2) % 2 == 0 ? kEnc : kDec;
+    ios.push_back(env.make_io(i % contexts, dir, ns, env.rand_range(0, 100000), 2 * sizes[ns],
+                              [&env](uint32_t left) {
+                                return std::min<uint32_t>(
+                                    left, 16 * static_cast<uint32_t>(env.rand_range(1, 2)));
+                              }));
+  }
+  env.post_interleaved(ios, contexts);
+  for (int round = 0; round < 4; round++) {
+    env.set_ready(Ready::Random, 0);
+    env.run(1500);
+    env.set_ready(Ready::Always);
+    env.run(env.rand_range(20, 200));
+  }
+  env.drain(4000000);
+  expect_clean(env, ios);
+  env.check_status_regs();
+}
+
 // Slots of the four traffic namespaces, AES-128 on even slots and AES-256 on odd ones. The
 // rotations give every unit another slot than the one before it, and the linear scope changes
 // slot at every unit over its four units.
@@ -1143,6 +1177,7 @@ const int registered[] = {
     register_test("cts_stall_release", 309, cts_stall_release),
     register_test("cts_key_contention", 310, cts_key_contention),
     register_test("bad_chunk_in_steal", 311, bad_chunk_in_steal),
+    register_test("cts_header_stall", 312, cts_header_stall),
 };
 
 }  // namespace

@@ -82,12 +82,14 @@ TOP_TESTS += \
   small:tweak_rate \
   small:zeroize_short_units \
   small:cts_stall_release \
+  small:cts_header_stall \
   large:select_readback \
   large:status_polling \
   large:desc_meets_command \
   large:tweak_rate \
   large:zeroize_short_units \
   large:cts_stall_release \
+  large:cts_header_stall \
   large:regs \
   large:scopes \
   large:recommit_in_flight \
