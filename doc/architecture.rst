@@ -147,7 +147,9 @@ Plan segment (``ctx_ing_seg``)
    always sits in entry 0. ``sj_top`` turns the offer into
    ``ctx_ing_seg_valid`` when no header is awaited or in the cycle the
    header is taken, so the segment never leaves ahead of its header and no
-   unit has a path from an input port to an output port.
+   unit has a path from an input port to an output port. A segment that
+   waits is not offered while the header on the port is the late header of
+   an earlier chunk (see Egress chunk header).
 
 Stealing flags of a segment
    ``hold`` marks a segment whose last full piece is the held block of a
@@ -294,11 +296,17 @@ Credits (``eg_seq_credit``, ``cts_seq_credit``)
 
 Egress chunk header (``ctx_eg_hdr``)
    The planner sends one ``eg_hdr_t`` for every chunk whose egress byte count
-   is nonzero, before that chunk's first segment. Egress takes the next
-   header when it starts a chunk and expects pieces whose bytes add up to
-   ``bytes``, the last one tagged ``chunk_last``. The planner keeps these
-   headers in a two-entry ``sj_head_fifo``, so ``ctx_eg_hdr`` comes straight
-   from the flops of entry 0 with no read multiplexer in front of the port.
+   is nonzero, in chunk order, and before that chunk's first segment. The
+   exception is a chunk of an I/O whose unit size is not a multiple of 16
+   that lies within its I/O and is not ``bad``. Its count is worked out
+   while the chunk is cut, so its header is a late one: it follows the first
+   segment and is on the port within 10 cycles of it, unless an earlier
+   header is still waiting there. Egress takes the next header when it
+   starts a chunk and expects pieces whose bytes add up to ``bytes``, the
+   last one tagged ``chunk_last``. Pieces that arrive before their header
+   wait in the egress buffer. The planner keeps these headers in a two-entry
+   ``sj_head_fifo``, so ``ctx_eg_hdr`` comes straight from the flops of
+   entry 0 with no read multiplexer in front of the port.
 
 Context free (``eg_ctx_free``)
    Egress pulses this with the context when the last beat of a chunk with
@@ -501,17 +509,27 @@ leaves flops.
 The write-back is forwarded into the read and hold stages and into the next
 load whenever the context matches, so back-to-back chunks of one context
 cost no cycle. A chunk's first segment waits until its egress header has
-left.
+left, unless that header is a late one (below).
 
 An I/O whose unit size is not a multiple of 16 is marked ``steal`` in its
 plan record. Its chunks get one segment per unit touched, with ``flush`` and
 ``tail`` at every unit end and ``hold`` where the unit's last full block
 completes, and never fold. Its egress count depends on where the chunk ends
-in its last unit, so before the first segment the cut stage spends two
-cycles, or three plus one for every set bit of the quotient when the chunk
-runs past its first unit, reducing the bytes past the first unit's end modulo the unit
-size by greedy shift-subtract (at most eight steps, because a unit has at
-least 17 bytes). Chunks of whole-block units skip this. An overrun that
+in its last unit, which takes the bytes past the first unit's end modulo the
+unit size. The cut stage therefore queues such a chunk's first segment at
+once, without its header, and latches the segment's place. Beside the later
+segments ``sj_planner_count`` reduces those bytes by greedy shift-subtract
+(at most eight steps, because a unit has at least 17 bytes). The count is
+ready one cycle after the first segment when the chunk ends in its first
+unit, or two cycles plus one for every set bit of the quotient when it runs
+past it. The header then enters the egress header queue marked late, and
+the cut stage loads no other chunk before that, so the headers stay in chunk
+order. A late header earns the segment port no header credit, and a first
+segment that waits for its own header is not offered while a late header is
+at the head of the queue. Chunks of whole-block units, and idle, ended and
+overrun chunks of any I/O, queue their header with the first segment. For a
+chunk cut in one cycle the cut stage is busy for two, so back-to-back
+stealing chunks of one segment each come one every two cycles. An overrun that
 finds a held block is cut as the tail followed by the rest of the chunk,
 both failed. A chunk for a busy context whose I/O has already ended is treated as
 an idle chunk, which keeps a second free from happening. A header held for
@@ -766,7 +784,10 @@ piece's length and every byte of a failed piece, and returns one credit per
 piece taken. Its second stage appends that group to the bytes held over from
 earlier groups and sends a beat whenever a full beat is ready or the chunk
 ends. Each beat takes its sideband from the head of the header queue and
-leaves through a skid buffer. The context-free pulse follows the accepted
+leaves through a skid buffer. The second stage starts a chunk only once its
+header is in the queue, so the pieces of a stealing chunk that arrive before
+their late header wait in the buffer, and the first stage holds at most one
+group of them. The context-free pulse follows the accepted
 I/O-end beat by one cycle.
 
 Key manager

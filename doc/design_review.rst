@@ -6,7 +6,8 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. A second review of the plan added DR12 to
 DR16, and DR17 and DR18 are faults in the plan found while the units were
 built. DR19, DR20, DR22 and DR24 were found when ``sj_ctx`` was laid out
-alone, and DR23 when the encrypt sequencer was. The
+alone, DR23 when the encrypt sequencer was, and DR25 by the latency tests
+of unit sizes with a tail. The
 abort cases DR14 and DR15 no longer apply because abort was dropped from
 the block, which the requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -295,3 +296,23 @@ exist yet says so.
        formal job ``intake``, ``top-small-first_cycle_after_reset``,
        ``top-small-desc_meets_command``, ``top-small-recommit_in_flight``,
        ``make pnr`` (``sj_ctx@small`` and ``sj_ctx@large`` pass)
+   * - DR25
+     - A chunk of an I/O whose unit size is not a multiple of 16, for
+       example a 448-byte chunk after a 32-byte one in 520-byte units. The
+       planner held the chunk's first segment until ``sj_planner_count`` had
+       worked out its egress count, two cycles, or three plus one per set
+       bit of the quotient when the chunk ran into the next unit, so every
+       block of the chunk left 42 to 45 cycles after its last ingress beat.
+     - target missed
+     - The first segment is queued at once and the count runs beside the
+       later segments. The header follows as a late header, on the port
+       within 10 cycles unless an earlier one waits there, and the cut
+       stage loads no other chunk before it is queued. Pieces that reach
+       egress first wait in its buffer, and the packer starts their chunk
+       once the header is in.
+     - ``top-small-latency_units`` (but for write blocks after the next
+       unit's tweak encryption, 41 cycles, a separate cause),
+       ``top-large-latency_units``, ``unit-ctx`` (the 10-cycle bound),
+       ``top-small-cts_header_stall``, ``top-large-cts_header_stall``,
+       ``unit-egress`` and ``unit-egress_l2`` (pieces ahead of their
+       header), formal jobs ``planner`` and ``egress``

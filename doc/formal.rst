@@ -249,9 +249,9 @@ the tasks that are not default come from earlier runs.
      - ``abc bmc3``, and ``smtbmc yices`` for the cover and control
      - pass, bounded at 9 cycles from reset. The cover takes the tail of a
        stealing I/O, in a chunk of its own after another I/O's chunk, at
-       step 12, and the control copy fails at step 9.
-     - 1 min 33 s, the three tasks run alone one after another (not a CI
-       run)
+       step 10, and the control copy fails at step 7.
+     - 3 min 16 s, the three tasks one after another beside two top-level
+       builds (not a CI run)
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
        window contracts assumed
@@ -285,14 +285,14 @@ the tasks that are not default come from earlier runs.
      - ``sj_egress``, one lane on the short package (8 pieces, 4 headers)
        and two lanes with 16 pieces, with the piece, recombined block,
        ``C_m``, egress header and chunk contracts assumed
-     - ``smtbmc bitwuzla``, induction of depth one split into 28 tasks at
+     - ``smtbmc bitwuzla``, induction of depth one split into 29 tasks at
        one lane, BMC at two lanes
-     - pass, unbounded at one lane and bounded at 9 cycles from reset at two
+     - pass, unbounded at one lane and bounded at 7 cycles from reset at two
        lanes. The cover reaches a ``C_m`` through the RAM path after
-       interleaved chunks at step 17 (one lane) and 15 (two lanes, in a
+       interleaved chunks at step 14 (one lane) and 12 (two lanes, in a
        task that is not default), and both control copies fail.
-     - 11 min 28 s with one engine at a time, of which the two-lane tasks
-       took 4 min 24 s (shared machine, not a CI run)
+     - 11 min 29 s with two engines at a time, of which ``bmc_l2`` took
+       6 min 22 s (shared machine, not a CI run)
    * - ``top``, ``zeroize`` and ``zeroize_cover``
      - ``sj_top``, small build at ``NumCtx`` 4, ``NumSlots`` 2, ``NumNs`` 2,
        cipher cut
@@ -398,8 +398,8 @@ that no proof discharges or a link that is proved only for a bounded time:
   and egress header contracts are proved only for those first cycles, and
   beyond them they are checked as assertions in the top-level tests alone.
   No solver finished the next step in 5 to 14 minutes. At the planner two
-  interleaved I/Os with a stealing tail need 13 cycles, since the cover
-  takes that tail's segment at step 12. Each further frame costs about ten
+  interleaved I/Os with a stealing tail need 11 cycles, since the cover
+  takes that tail's segment at step 10. Each further frame costs about ten
   times the one before, also with two contexts, narrowed values and ready
   inputs held high, so narrowing the harness does not close that gap. The
   planner's induction lacks an invariant that ties every queued segment to
@@ -418,8 +418,8 @@ that no proof discharges or a link that is proved only for a bounded time:
   of its own and its beats are the ones its segments call for).
 - ``sj_eg_chunk_contract`` is assumed by the egress proof and asserted by
   no proof, only in the top-level tests. It states that the kept pieces of
-  a chunk come after its header, carry its context and add up to its byte
-  count with ``chunk_last`` on the last. To derive it, the piece and group
+  a chunk carry its header's context and add up to its byte count with
+  ``chunk_last`` on the last, chunk by chunk in header order. To derive it, the piece and group
   contracts would need a rule for ``chunk_last`` on the piece that ends at
   the chunk's last egress byte, the egress header contract a chunk start
   place per header, and every contract the order of chunks across
@@ -442,9 +442,10 @@ that no proof discharges or a link that is proved only for a bounded time:
   read port is in no job.
 - At two lanes, as in the large build, only the stealing unit is proved
   without a bound. The sequencer is proved for 15 cycles from reset in both
-  directions, which reach the interleaved stealing pair, and egress for 9
-  cycles, which reach pieces on both lanes and a stealing pair with its C_m
-  but neither the RAM path nor a C_m after another context's chunk. The
+  directions, which reach the interleaved stealing pair, and egress for 7
+  cycles, which reach pieces on both lanes, a stealing pair with its C_m
+  and a piece ahead of its header, but neither the RAM path nor a C_m after
+  another context's chunk. The
   repacker's two-lane task is bounded at 5 cycles and is not a default
   task. The helper assertions of the sequencer and egress follow one piece
   a cycle, and two-lane helpers are not written yet. Beyond these bounds
@@ -1043,8 +1044,8 @@ the ready of the three output ports freely, and asserts the segment and egress
 header contracts on the outputs. The chunk headers are constrained by the
 ingress header contract ``sj_hdr_contract`` with ``Assume`` set to 1. Its
 stream port inputs are free inputs of the harness that only the contract
-sees. The segment port is qualified as in ``sj_top``, so a segment leaves
-only once its egress header has been taken.
+sees. The segment port is qualified as in ``sj_top``, so a segment that
+waits for its egress header leaves only once that header has been taken.
 
 Contracts
 ~~~~~~~~~
@@ -1125,16 +1126,23 @@ any other I/O the contract takes the failed state from its next segment.
      - Meaning
    * - ``eg_hdr_held``, ``eg_hdr_nonzero``
      - a header that was not taken stays, and ``bytes`` is never 0
-   * - ``eg_hdr_before_chunk``, ``eg_hdr_of_chunk``
-     - every chunk whose egress count is nonzero has a header, taken no
-       later than the chunk's first segment, with the chunk's context, the
-       count and ``io_end``. The count is the sum over the chunk's segments
-       of the bytes its pieces bring to egress: every full piece, the short
-       piece on ``flush``, less a held block, plus 16 for the recombined
-       block with a tail. ``io_end`` is set when the chunk ends or overruns
-       its I/O.
-   * - ``eg_hdr_no_extra``
-     - no more headers are taken than chunks are in flight
+   * - ``eg_hdr_before_chunk``, ``eg_hdr_of_chunk``,
+       ``eg_hdr_of_late_chunk``
+     - every chunk whose egress count is nonzero has one header, in chunk
+       order, with the chunk's context, the count and ``io_end``. It is
+       taken no later than the chunk's first segment, except for a chunk
+       of a stealing I/O that lies within its I/O and is not ``bad``, whose
+       header may come later. The count is the sum over the chunk's
+       segments of the bytes its pieces bring to egress: every full piece,
+       the short piece on ``flush``, less a held block, plus 16 for the
+       recombined block with a tail. ``io_end`` is set when the chunk ends
+       or overruns its I/O.
+   * - ``eg_hdr_late_offered``
+     - once a chunk's header has been owed for 10 cycles since the chunk's
+       first segment, the port offers a header until that one is taken
+   * - ``eg_hdr_no_extra``, ``eg_hdr_owed_bound``
+     - no more headers are taken than chunks are in flight, and at most 8
+       chunks wait for a late header
 
 A receiver uses the contracts with ``Assume`` set to 1. The repacker proof
 drives the segment contract's header and plan record inputs from its own
@@ -1183,26 +1191,24 @@ Results
 ~~~~~~~
 
 The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
-from reset (steps 0 to 8) with ``abc bmc3``. Run alone it took 1 min 18 s,
-66 s of them in frame 8. Step 8 is the first step in which a ``tq_pop``
-segment can leave, so the bound includes the second unit of an I/O, but no
-held block and no tail. ``cover`` reaches, within 14 steps, a chunk with two
-units (step 6), a header with ``io_end`` (step 6), a ``tq_pop`` segment (step
-8), a held block (step 9), an overrun cut after a held block (step 10) and
-the hard case. There a chunk's segment holds a block, then a chunk of
-another context's I/O passes, and then the first context's next chunk
-brings nothing but the tail. The tail's segment is taken at step 12
+from reset (steps 0 to 8) with ``abc bmc3``. It took 3 min 2 s, 2 min 53 s
+of them in frame 8, one task at a time beside two top-level builds. Step 8
+is the first step in which a ``tq_pop`` segment can leave, so the bound
+includes the second unit of an I/O, a held block and a late egress header,
+but no tail. ``cover`` reaches, within 14 steps, a chunk with two units
+(step 6), a header with ``io_end`` (step 6), a held block, an overrun cut
+after a held block and a late header taken after its chunk's first segment
+(``late_hdr``, all step 7), a ``tq_pop`` segment (step 8) and the hard
+case. There a chunk's segment holds a block, then a chunk of another
+context's I/O passes, and then the first context's next chunk brings
+nothing but the tail. The tail's segment is taken at step 10
 (``tail_leaves``), and ``tail_after_other`` sees it a step later.
 ``control`` runs on a copy of ``sj_planner_seg`` whose segments never carry
-``hold``, checks steps 9 to 11 only, and fails ``seg_hold`` at step 9 as
-expected. The cover took 10 s and the control 5 s, each run alone.
-After the segment contract kept a failed record failed across a raced
-``bad`` chunk, ``bmc`` passed again at 9 cycles, in 4 min 55 s of wall time
-(1 min 34 s CPU) on the loaded machine. The cover and control tasks were not
-run again for that change.
+``hold``, checks steps 7 to 11 only, and fails ``seg_hold`` at step 7 as
+expected. The cover took 10 s and the control 4 s.
 
 Two interleaved I/Os with a stealing tail therefore reach the segment port
-at step 12 at the earliest, and a bounded proof that includes them needs 13
+at step 10 at the earliest, and a bounded proof that includes them needs 11
 cycles from reset. The proof has 9, so it does not meet the release target
 in its bounded form.
 
@@ -1212,7 +1218,9 @@ Deeper BMC
 From frame 8 on every frame costs roughly ten times the one before, and
 narrowing the harness does not change that. We ran the set-ups below from
 copies of the job outside the repository, with ``abc bmc3`` unless the table
-names another engine, and stopped each run in its last frame. The narrowed
+names another engine, and stopped each run in its last frame. They ran on
+the planner that worked out a stealing chunk's egress count before its
+first segment, when the tail reached the port two steps later than now. The narrowed
 widths are package edits on top of the short package: unit numbers of 10
 bits and unit sizes of 14 bits. The smallest set-up also has unit sizes of 9
 bits, chunk sizes of 7 bits (at most 64 bytes) and I/O byte counts of 8
@@ -1225,7 +1233,7 @@ above 64 bytes.
    * - Set-up
      - Frame 8
      - Frame 9
-   * - the job as it stands
+   * - the job
      - 66 s
      - not done after 14 min (an earlier run)
    * - narrowed widths
@@ -1258,7 +1266,8 @@ at 11 s, and plain header port rules in place of
 had given up on 19 properties in frame 7 when we stopped it after 2
 minutes. Even the narrowest set-up, which no longer checks
 backpressure, bad chunks or more than one unit size, would need hours for
-step 12 at this rate, so the 4 missing steps are out of reach for BMC.
+step 12 at this rate. On the present planner the tail comes at step 10, and
+the 2 missing steps are still out of reach for BMC at this rate.
 
 The SMT solvers stall at the same step. In earlier runs of the job
 ``smtbmc yices`` checked steps 0 to 7 in a few seconds, while in step 8
@@ -1336,9 +1345,8 @@ Not covered
 - I/Os above 128 bytes and unit sizes above 48 bytes
 - a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
   only the top-level ``scopes`` test reaches
-- anything past 9 cycles from reset in the proof, which includes every held
-  block and tail, and so two interleaved I/Os with a stealing tail (13
-  cycles)
+- anything past 9 cycles from reset in the proof, which includes every
+  tail, and so two interleaved I/Os with a stealing tail (11 cycles)
 
 Sequencer
 ---------
@@ -2087,7 +2095,9 @@ data, so one marked byte stands for any data. A failed piece carries zeros
 by contract, so a failed tracked byte is zero from the input on and the
 proof follows its place and its fail bit. A held block or a tail from the
 sequencer is dropped by the merge. A recombined block counts as a full
-block that never ends its chunk, and C_m is a piece of its own.
+block that never ends its chunk, and C_m is a piece of its own. The pieces
+of a stealing chunk may come before its header, and the tracked byte takes
+its header when that arrives.
 
 For the induction the harness keeps a shadow of every piece between the input
 and the packer's group stage. A shadow entry holds the piece's chunk number,
@@ -2100,7 +2110,11 @@ shadow slot they stand for, the group register holds the next piece, the
 packer's held bytes start at the current beat of the current chunk, the
 header queue holds the headers from the packer's chunk on, and each skid
 entry holds the beat at its place with its header's sideband. The tracked
-byte sits in exactly the location its place says.
+byte sits in exactly the location its place says. A piece or group whose
+chunk has no header yet is bounded by the byte count that the chunk
+contract keeps for a chunk that has had all its pieces, or by the input
+offset when the chunk is still coming in, and the packer holds no bytes and
+no pending chunk end of such a chunk.
 
 The assumed contracts have shadow state of their own, which is free in the
 first state of a step task, so two more groups of helpers tie it to the
@@ -2109,8 +2123,9 @@ in ``sj_piece_contract`` equals the credits egress owes, plus the held block
 of the last cycle whose credit the stealing unit returns now, plus one while
 a tail waits for its C_m. It also keeps the stealing state of the piece and
 C_m contracts in step with each other, and the waiting C_m's byte count
-between 1 and 15. The second ties the pointers, open count and offset of
-``sj_eg_chunk_contract`` to the harness's chunk numbers. The harness reads
+between 1 and 15. The second ties the pointers, the counts of open and
+early chunks and the offset of ``sj_eg_chunk_contract`` to the harness's
+chunk numbers. The harness reads
 its headers from that contract's shadow, whose slots keep a header after its
 chunk is in. These helpers read the checkers' registers by hierarchical name,
 so a change inside one of those checkers must keep the names or update the
@@ -2134,11 +2149,11 @@ Tasks
      - every helper and every port property holds after reset. A reset in
        the middle of a run leads to the same state, because every register
        that is not reset is free in the first state.
-   * - ``frame_*`` (18 tasks)
+   * - ``frame_*`` (19 tasks)
      - one step from any state
-     - one group of frame helpers (positions, counts, headers, credits,
-       contract state) holds in the next state of any state that meets all
-       frame helpers
+     - one group of frame helpers (positions, counts, headers, pieces ahead
+       of their header, credits, contract state) holds in the next state of
+       any state that meets all frame helpers
    * - ``data_*`` (8 tasks)
      - one step from any state
      - one group of data helpers (the tracked byte and the fail bits) holds in
@@ -2225,40 +2240,48 @@ Chunk contract
 
 Egress takes its headers in order and gives every piece it keeps to the
 oldest header whose chunk is not complete, so it relies on the pieces coming
-chunk by chunk in header order. ``sj_eg_chunk_contract`` states this at the
-egress inputs. It sees the header port and the pieces egress keeps, counted
-as the merge counts them (a recombined block as 16 bytes without
-``chunk_last``, C_m as a piece of its own), and keeps a shadow of the
-headers taken. Its outputs give the number of open chunks and the offset of
-the next piece in the oldest one.
+chunk by chunk in header order. The pieces of a stealing chunk may come
+before its header, which the planner sends late (see Planner).
+``sj_eg_chunk_contract`` states this at the egress inputs. It sees the
+header port and the pieces egress keeps, counted as the merge counts them (a
+recombined block as 16 bytes without ``chunk_last``, C_m as a piece of its
+own), and keeps a shadow of the headers taken and of the chunks that had all
+their pieces before their header. Its outputs give the number of open
+chunks, the number of those early chunks and the offset of the next piece
+in the oldest chunk still coming in.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Meaning
-   * - ``eg_chunk_after_header``
-     - a kept piece arrives only while a header taken in an earlier cycle
-       has an open chunk
    * - ``eg_chunk_own_ctx``
-     - the piece carries that header's context
+     - a piece whose header was taken in an earlier cycle carries that
+       header's context, and a piece without one carries the context of its
+       chunk's first piece
    * - ``eg_chunk_on_count``
-     - the pieces of a chunk add up to the header's byte count, with
-       ``chunk_last`` on the piece that reaches it and on no other
-   * - ``eg_chunk_depth``
+     - the pieces of a chunk whose header was taken in an earlier cycle add
+       up to the header's byte count, with ``chunk_last`` on the piece that
+       reaches it and on no other
+   * - ``eg_chunk_header_matches``
+     - a header taken after pieces of its chunk has their context, and their
+       byte count if the chunk has had all its pieces, or more bytes than
+       they hold if it has not
+   * - ``eg_chunk_depth``, ``eg_chunk_early_depth``
      - no more than ``Depth`` headers (by default twice
-       ``EgressHeaderDepth``) are open at once, so the shadow covers them
+       ``EgressHeaderDepth``) are open and fewer than ``Depth`` chunks are
+       early at once, so the shadow covers them
 
 No unit proof can assert this contract, because no unit drives both the
 headers and the pieces. ``rtl/chk/sj_egress_contract_bind.sv`` binds it into
-both directions of ``sj_top``, so every top-level test checks it. It passed in
-the small build's ``roundtrip``, ``cts_roundtrip``, ``interleave``,
-``egress_stall``, ``chunk_any_byte``, ``new_io_after_carry``,
-``short_units``, ``errors``, ``reset_mid_traffic``, ``random_start``,
-``cts_units``, ``cts_tails``, ``cts_interleave``, ``cts_errors``,
-``cts_reset_held``, ``bad_chunk_in_steal``, ``zeroize_in_flight``,
-``cts_key_contention``, ``cts_stall_release`` and ``soak_1``. The large
-build was not run with it. We tried to
+both directions of ``sj_top``, so every top-level test checks it. In its
+present form it passed in the small build's ``roundtrip``,
+``chunk_any_byte``, ``new_io_after_carry``, ``short_units``,
+``interleave``, ``errors``, ``reset_mid_traffic``, ``random_start``,
+``egress_stall``, ``soak_1`` to ``soak_3``, ``zeroize_in_flight``,
+``bad_chunk_in_steal`` and every ``cts_*`` test, ``cts_header_stall`` among
+them, whose pieces come ahead of their header, and in the large build's
+runs of the same tests but ``bad_chunk_in_steal`` and ``soak_3``. We tried to
 derive it in the egress proof from the other contracts' places instead, and
 it does not follow from them, for three reasons:
 
@@ -2325,15 +2348,12 @@ Results
 ~~~~~~~
 
 All tasks ran with ``smtbmc bitwuzla``, two at a time, as ``formal/run.sh``
-runs them. The whole job took 7 min 0 s of wall time on the shared machine,
-which was loaded with layout runs at the time (load average 9 to 23 on 8
-cores). The first 2 min 38 s of it went to the Yosys runs that prepare the
-30 tasks, one after another, before any solver started. Each task has a
-900-second timeout, which sby counts from the start of the job. After the
-harness took a lane count, the whole job with its two-lane tasks took
-11 min 28 s with one engine at a time (load average about 8). The one-lane
-tasks passed as before within the first 7 min 4 s, with the hard case
-again at step 17, and the two-lane tasks took the remaining 4 min 24 s.
+runs them, on the shared machine (load average about 4 on 8 cores). The
+whole job took 11 min 29 s of wall time. The Yosys runs that prepare the
+tasks and the one-lane tasks took the first 5 min 40 s of it, and
+``bmc_l2`` most of the rest. Each task has a 900-second timeout, which sby
+counts from the start of the job. The two-lane tasks are described under
+Two lanes.
 
 .. list-table::
    :header-rows: 1
@@ -2342,12 +2362,13 @@ again at step 17, and the two-lane tasks took the remaining 4 min 24 s.
      - Result
    * - ``base``
      - pass, 3 steps from reset
-   * - ``frame_*``, 18 tasks
-     - pass. ``frame_ends``, ``frame_group`` and ``frame_header`` are the
-       slowest, at 25 to 40 s each.
+   * - ``frame_*``, 19 tasks
+     - pass. ``frame_header`` and ``frame_early`` (the pieces and groups of
+       a chunk whose header has not come yet) are the slowest, at 2 min
+       40 s and 1 min 49 s, and the others take under 25 s each.
    * - ``data_*``, 8 tasks
-     - pass. ``data_ram`` and ``data_window`` are the slowest, at 2 min 5 s
-       and 1 min 2 s.
+     - pass. ``data_ram`` and ``data_window`` are the slowest, at 74 s and
+       71 s.
    * - ``ports``
      - pass
    * - ``cover``
@@ -2356,9 +2377,12 @@ again at step 17, and the two-lane tasks took the remaining 4 min 24 s.
        third chunk after chunks of contexts A and B, with the C_m's own
        context A. With the contracts assumed, the C_m needs a held block,
        its tail and the recombined block before it, and the hard case is
-       reached at step 17.
+       reached at step 14, the RAM path at step 12 and a C_m after
+       interleaved chunks at step 9. A tracked byte whose chunk's header
+       came after it leaves at step 5 (``late_header_out``).
    * - ``control``
-     - fails as expected at step 7 (``byte_in_place``, ``last_on_count``)
+     - fails as expected at step 5 (``failed_byte_flagged``,
+       ``last_on_count``)
 
 Before the split we tried ``abc pdr`` on the harness without helpers (no
 result after 10 minutes, frame 9) and k-induction with all helpers in one
@@ -2384,13 +2408,19 @@ The buffer's window holds four pieces per lane. With the short package's
 would never be used, so the two-lane tasks raise ``EgressDepth`` to 16 in
 their copy of the package. The sequencer's credit bound follows it.
 
-``smtbmc bitwuzla`` checks 9 cycles (steps 0 to 8) in about 4 minutes.
-Step 9 did not finish in 4 more minutes, ``abc bmc3`` stayed in frame 8 for
-about 7 minutes until stopped, and step 7 alone took 2 min 45 s with
-``smtbmc yices`` and 75 s with ``smtbmc boolector`` (25 s with bitwuzla).
-A run with only the data properties (``byte_in_place``,
-``failed_byte_flagged``, ``tail_zero``) was no faster, and its solver
-ended without an answer in step 8. The covers show what the bound reaches:
+The chunk contract lets the pieces of a stealing chunk come before its
+header, and with that every case below comes two to four steps earlier
+than when each piece followed its header, and each step costs the solver
+far more. ``smtbmc bitwuzla`` checks 7 cycles (steps 0 to 6) in 6 min 22 s.
+With every port property, step 7 did not finish in 18 minutes, and
+``abc bmc3`` stayed in frame 6 for 20 minutes. Split by property,
+``tail_zero`` alone passed 9 cycles in 9 min 30 s, the framing and
+sideband properties without the four data properties did not finish step
+8 in 16 minutes, and ``byte_in_place`` alone did not finish step 7 in 16
+minutes. The same harness with every kept piece assumed to come after its
+header passes 9 cycles in 4 min 9 s, so the cost lies in the added
+behaviour and not in the contract's own logic. The covers show what the
+bound reaches:
 
 .. list-table::
    :header-rows: 1
@@ -2399,26 +2429,31 @@ ended without an answer in step 8. The covers show what the bound reaches:
      - Step
    * - ``pair_byte_out`` (the tracked byte came in a cycle with a kept
        piece on each lane, and leaves unfailed)
-     - 6
+     - 4
    * - ``cm_byte_out`` (the tracked byte is in a C_m on lane 1 beside its
        recombined block)
-     - 6
+     - 5
    * - ``tracked_byte_out``, ``tracked_failed_out``, ``stalled_beat``
-     - 7
+     - 5
+   * - ``late_header_out`` (the tracked byte's chunk took its header after
+       the byte)
+     - 5
    * - ``cm_interleaved_out``
-     - 9
+     - 7
    * - ``ram_piece_out``
-     - 14
+     - 10
    * - ``hard_case_out``
-     - 15
+     - 12
 
-So the 9-cycle bound covers pieces on both lanes and a whole stealing pair
-with its C_m, but not a C_m after another context's chunk (step 9) and not
-a tracked byte that passes the RAM (step 14). The default ``cover_l2``
-runs to step 9 and leaves out the two RAM covers, which ``cover_ram_l2``
-(not a default task) reaches. The control ``control_l2`` puts the pieces of
-a cycle into the buffer slots in reverse order, a bug that exists only at
-several lanes, and fails ``byte_in_place`` at step 6.
+So the 7-cycle bound covers pieces on both lanes, a whole stealing pair
+with its C_m and a byte that came before its chunk's header, which is every
+case the earlier 9-cycle bound reached, but not a C_m after another
+context's chunk (step 7) and not a tracked byte that passes the RAM (step
+10). The default ``cover_l2`` runs to step 9 and leaves out the two RAM
+covers, which ``cover_ram_l2`` (not a default task) reaches. The control
+``control_l2`` puts the pieces of a cycle into the buffer slots in reverse
+order, a bug that exists only at several lanes, and fails ``tail_zero`` at
+step 4.
 
 .. list-table::
    :header-rows: 1
@@ -2428,26 +2463,26 @@ several lanes, and fails ``byte_in_place`` at step 6.
      - Result
      - Time
    * - ``bmc_l2``
-     - BMC, 9 steps
-     - pass, bounded at 9 cycles from reset
-     - 4 min 11 s, run alone
+     - BMC, 7 steps
+     - pass, bounded at 7 cycles from reset
+     - 6 min 22 s
    * - ``cover_l2``
      - cover, 10 steps, RAM covers removed
-     - every cover reached, by step 9
-     - 12 s
+     - every cover reached, by step 7
+     - 7 s
    * - ``cover_ram_l2`` (not a default task)
      - cover, 18 steps
-     - every cover reached, the hard case at step 15
-     - 5 min 8 s
+     - every cover reached, the hard case at step 12
+     - 2 min 26 s, run alone
    * - ``control_l2``
      - BMC, 12 steps, expected to fail
-     - fails as expected at step 6 (``byte_in_place``)
-     - 6 s
+     - fails as expected at step 4 (``tail_zero``)
+     - 3 s
 
 Not covered
 ~~~~~~~~~~~
 
-At two lanes the proof is bounded at 9 cycles from reset, which reaches
+At two lanes the proof is bounded at 7 cycles from reset, which reaches
 neither the RAM path nor a C_m after another context's chunk, and the
 two-lane tasks run with 16 pieces instead of 8. The chunk framing comes from
 ``sj_eg_chunk_contract``, which no unit proof asserts (see Chunk contract),

@@ -136,8 +136,8 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-Both builds of the present RTL meet 1739 ps with every path, port paths
-included, and leave no memory over 4,096 bits. The two runs went one after
+Both builds of the RTL before the planner's late egress header (design
+review DR25) meet 1739 ps with every path, port paths included, and leave no memory over 4,096 bits. The two runs went one after
 the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with
 layouts and other jobs running beside them.
 
@@ -544,7 +544,8 @@ outputs came out of the tree only 20 ps inside their budget.
 Each run below used two or three cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry.
 Every entry ran on the present RTL or on sources and settings that have not
-changed since. The slacks are the worst of all paths at that corner,
+changed since, except ``sj_ctx``, whose planner has changed since its runs
+(the late egress header of design review DR25). The slacks are the worst of all paths at that corner,
 including the recovery and removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
@@ -1239,8 +1240,9 @@ What was not run
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
 * ``make pnr``'s default list was not run whole in one go. Both builds of
-  ``sj_ctx`` and ``sj_ingress`` and both directions of the small
-  ``sj_xts_seq`` ran on the present RTL. The small ``sj_cts`` and rounds 1,
+  ``sj_ingress`` and both directions of the small ``sj_xts_seq`` ran on the
+  present RTL, and both builds of ``sj_ctx`` on the RTL just before the
+  planner's late egress header. The small ``sj_cts`` and rounds 1,
   2 and 14 of both lanes ran on the RTL just before the sequencer's stage 1
   moved into ``sj_seq_unit``, and the small ``sj_egress``, ``sj_scope``,
   ``sj_regs``, ``sj_tweak_jump``, ``sj_tweak_gen`` and ``sj_keymgr`` and the

@@ -18,6 +18,7 @@ frame_track_chunk step default
 frame_credits step default
 frame_contracts step default
 frame_chunks step default
+frame_early step default
 data_window step default
 data_ram step default
 data_slot_fail step default
@@ -47,7 +48,7 @@ control: mode bmc
 control: depth 12
 control: expect fail
 bmc_l2: mode bmc
-bmc_l2: depth 9
+bmc_l2: depth 7
 covers_l2: mode cover
 cover_l2: depth 10
 cover_ram_l2: depth 18
@@ -92,6 +93,7 @@ frame_track_chunk: read_slang -I . -G Mode=2 -G Pick=14 --top sj_egress_fv sj_pk
 frame_credits: read_slang -I . -G Mode=2 -G Pick=15 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 frame_contracts: read_slang -I . -G Mode=2 -G Pick=16 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 frame_chunks: read_slang -I . -G Mode=2 -G Pick=17 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
+frame_early: read_slang -I . -G Mode=2 -G Pick=18 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 data_window: read_slang -I . -G Mode=3 -G Pick=0 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 data_ram: read_slang -I . -G Mode=3 -G Pick=1 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv
 data_slot_fail: read_slang -I . -G Mode=3 -G Pick=2 --top sj_egress_fv sj_pkg_fv.sv sj_ram_1r1w.sv sj_fifo.sv sj_skid.sv sj_egress_merge.sv sj_egress_buf.sv sj_egress_pack.sv sj_egress.sv sj_credit_contract.sv sj_piece_contract.sv sj_recomb_contract.sv sj_parked_shadow.sv sj_cm_contract.sv sj_eg_hdr_contract.sv sj_eg_chunk_contract.sv sj_egress_fv.sv

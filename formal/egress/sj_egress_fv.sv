@@ -237,8 +237,9 @@ module sj_egress_fv
 
   // Headers by chunk number, from the chunk contract's shadow, whose slots
   // keep their header after its chunk is in. A slot is reused only after
-  // EgressHeaderDepth + EgressDepth newer headers, which the helpers show no
-  // live chunk can be.
+  // HdrSlots newer headers, which the helpers show no live chunk can be. The
+  // pieces of a stealing chunk may come before its header, and the contract
+  // keeps the byte count of such a chunk once it has had all its pieces.
   eg_hdr_t              hdr_mem_q   [HdrSlots];
   logic    [  SeqW-1:0] hdr_wr_q;
   logic    [  SeqW-1:0] hdr_count;
@@ -293,6 +294,7 @@ module sj_egress_fv
   // Chunk framing of the pieces against the headers. No unit proof asserts
   // this contract, only the top-level builds do.
   logic [HdrPtrW:0] chunks_open;
+  logic [HdrPtrW:0] chunks_early;
   logic [ChunkBytesW:0] chunk_offset;
 
   sj_eg_chunk_contract #(
@@ -310,7 +312,7 @@ module sj_egress_fv
       .cts_eg_valid(cts_eg_valid),
       .cts_eg_piece(cts_eg_piece),
       .chunks_open (chunks_open),
-      .chunks_early(),
+      .chunks_early(chunks_early),
       .chunk_offset(chunk_offset)
   );
 
@@ -361,6 +363,7 @@ module sj_egress_fv
   logic    [       7:0] track_raw_q;
   logic                 track_fail_q;
   eg_hdr_t              track_hdr_q;
+  logic                 track_late_q;
   logic                 track_cm_q;
   logic                 track_ram_q;
   logic    [TotalW-1:0] beat_index;
@@ -405,10 +408,14 @@ module sj_egress_fv
       track_value_q  <= kept_piece[pick_at].fail ? 8'h00 : pick_value;
       track_raw_q    <= kept_piece[pick_at].fail ? 8'h00 : pick_value;
       track_fail_q   <= kept_piece[pick_at].fail;
-      track_hdr_q    <= hdr_mem_q[lane_chunk[pick_at][HdrPtrW-1:0]];
+      track_hdr_q    <= (hdr_push && hdr_wr_q == lane_chunk[pick_at]) ? ctx_eg_hdr :
+                        hdr_mem_q[lane_chunk[pick_at][HdrPtrW-1:0]];
+      track_late_q   <= (lane_chunk[pick_at] - out_chunk_q) >= (hdr_wr_q - out_chunk_q);
       track_cm_q     <= kept_cm[pick_at];
       track_ram_q    <= !dut.u_buf.bypass;
       track_pair_q   <= (&kept) && !recomb_in;
+    end else if (chunk_known_q && hdr_push && hdr_wr_q == track_chunk_q) begin
+      track_hdr_q <= ctx_eg_hdr;
     end
   end
 
@@ -631,6 +638,7 @@ module sj_egress_fv
     logic   [ShadowDepth-1:0] piece_chain_ok;
     logic   [ShadowDepth-1:0] piece_bytes_ok;
     logic   [ShadowDepth-1:0] piece_hdr_ok;
+    logic   [ShadowDepth-1:0] piece_early_ok;
     place_t                   head_place;
     place_t                   last_place;
 
@@ -643,6 +651,9 @@ module sj_egress_fv
         place_t place;
         place_t next;
         spot_t after;
+        logic [TotalW-1:0] stop;
+        logic known;
+        logic [TotalW-1:0] bound;
         index = ShadowPtrW'(j) - shadow_rd_q;
         place = shadow_q[j];
         next = shadow_q[(j+1)%ShadowDepth];
@@ -652,13 +663,15 @@ module sj_egress_fv
             || (next.chunk == after.chunk && next.offset == after.offset
                 && next.total == place.total + TotalW'(place.bytes));
         piece_bytes_ok[j] = !live[j] || (place.bytes != '0 && place.bytes <= PieceBytesW'(BlockBytes));
+        stop = place.offset + TotalW'(place.bytes);
+        known = (place.chunk - out_chunk_q) < (hdr_wr_q - out_chunk_q);
+        bound = known ? TotalW'(hdr_mem_q[place.chunk[HdrPtrW-1:0]].bytes) :
+            TotalW'(u_eg_chunk_contract.early_q[place.chunk[HdrPtrW-1:0]].bytes);
         piece_hdr_ok[j] = !live[j] || ((in_chunk_q - place.chunk) <= SeqW'(ShadowPtrW'(shadow_wr_q - ShadowPtrW'(j) - 1'b1)) + 1'b1
-            && (place.chunk != in_chunk_q || hdr_count != '0)
-            && hdr_wr_q - place.chunk != '0
-            && hdr_wr_q - place.chunk <= SeqW'(EgressHeaderDepth + ShadowDepth)
-            && (place.last ?
-                place.offset + TotalW'(place.bytes) == TotalW'(hdr_mem_q[place.chunk[HdrPtrW-1:0]].bytes) :
-                place.offset + TotalW'(place.bytes) < TotalW'(hdr_mem_q[place.chunk[HdrPtrW-1:0]].bytes)));
+            && (place.chunk - out_chunk_q) <= (in_chunk_q - out_chunk_q)
+            && (!known || (place.last ? stop == bound : stop < bound)));
+        piece_early_ok[j] = !live[j] || known || ((place.chunk == in_chunk_q) ?
+            (!place.last && stop <= in_offset_q) : (place.last ? stop == bound : stop < bound));
       end
     end
 
@@ -759,6 +772,16 @@ module sj_egress_fv
 
     assign group_hdr = hdr_mem_q[group_place_q.chunk[HdrPtrW-1:0]];
 
+    // A group may wait for its chunk's header, as a piece may
+    logic              group_known;
+    logic [TotalW-1:0] group_stop;
+    logic [TotalW-1:0] group_bound;
+
+    assign group_known = (group_place_q.chunk - out_chunk_q) < (hdr_wr_q - out_chunk_q);
+    assign group_stop  = group_place_q.offset + TotalW'(group_place_q.bytes);
+    assign group_bound = group_known ? TotalW'(group_hdr.bytes) :
+        TotalW'(u_eg_chunk_contract.early_q[group_place_q.chunk[HdrPtrW-1:0]].bytes);
+
     always_comb begin
       for (int i = 0; i < BlockBytes; i++) begin
         group_keep[i] = i < 32'(group_place_q.bytes);
@@ -771,10 +794,10 @@ module sj_egress_fv
         && 32'(dut.u_pack.group_bytes_q) == 32'(group_place_q.bytes)
         && dut.u_pack.group_last_q == group_place_q.last
         && group_place_q.bytes != '0 && group_place_q.bytes <= PieceBytesW'(BlockBytes)
-        && (group_place_q.chunk - pack_chunk_q) < (hdr_wr_q - pack_chunk_q)
-        && (group_place_q.last ?
-            group_place_q.offset + TotalW'(group_place_q.bytes) == TotalW'(group_hdr.bytes) :
-            group_place_q.offset + TotalW'(group_place_q.bytes) < TotalW'(group_hdr.bytes)));
+        && (group_place_q.chunk - out_chunk_q) <= (in_chunk_q - out_chunk_q)
+        && ((!group_known && group_place_q.chunk == in_chunk_q) ?
+            (!group_place_q.last && group_stop <= in_offset_q) :
+            (group_place_q.last ? group_stop == group_bound : group_stop < group_bound)));
 
     assign group_data_ok = !group_valid || (dut.u_pack.group_data_q == image(
         group_place_q.chunk,
@@ -804,7 +827,8 @@ module sj_egress_fv
     assign fifo_count = 32'(dut.u_hdr_fifo.count_q);
 
     assign pack_ok = pack_offset_q[3:0] == '0
-        && (flush ? (acc_bytes != '0 && pack_offset_q + acc_bytes == TotalW'(pack_hdr.bytes)) :
+        && (flush ? (pack_chunk_q != hdr_wr_q && acc_bytes != '0
+                     && pack_offset_q + acc_bytes == TotalW'(pack_hdr.bytes)) :
             (pack_chunk_q == hdr_wr_q ? (pack_offset_q == '0 && acc_bytes == '0) :
              pack_offset_q + acc_bytes < TotalW'(pack_hdr.bytes)));
 
@@ -910,7 +934,15 @@ module sj_egress_fv
     logic frame_ok;
     logic data_ok;
 
-    localparam int FrameParts = 18;
+    // Whether the headers taken reach the input's chunk, and the tracked
+    // byte's chunk
+    logic in_covered;
+    logic track_known;
+
+    assign in_covered  = (in_chunk_q - out_chunk_q) <= (hdr_wr_q - out_chunk_q);
+    assign track_known = (track_chunk_q - out_chunk_q) < (hdr_wr_q - out_chunk_q);
+
+    localparam int FrameParts = 19;
     logic [FrameParts-1:0] frame_parts;
 
     assign frame_parts[0] = ram_count <= HeldW'(EgressDepth) && dut.u_buf.ram_wr_ptr_q == dut.u_buf.ram_rd_ptr_q + SlotW'(ram_count)
@@ -932,15 +964,19 @@ module sj_egress_fv
             offset: pack_offset_q
         };
     assign frame_parts[12] = (pack_chunk_q - out_chunk_q) <= (in_chunk_q - out_chunk_q)
-        && (in_chunk_q - out_chunk_q) <= (hdr_wr_q - out_chunk_q)
+        && (pack_chunk_q - out_chunk_q) <= (hdr_wr_q - out_chunk_q)
         && (hdr_wr_q - out_chunk_q) <= SeqW'(EgressHeaderDepth + 2)
-        && hdr_count <= SeqW'(EgressHeaderDepth);
+        && (in_chunk_q - out_chunk_q) <= (hdr_wr_q - out_chunk_q) + SeqW'(HdrSlots - 1)
+        && (!in_covered || hdr_count <= SeqW'(EgressHeaderDepth));
     assign frame_parts[13] = !tracking_q || (chunk_known_q && (track_chunk_q != out_chunk_q || track_offset_q >= out_offset_q)
         && (track_chunk_q - out_chunk_q) <= (in_chunk_q - out_chunk_q)
         && (track_chunk_q != in_chunk_q || track_offset_q < in_offset_q));
-    assign frame_parts[14] = !chunk_known_q || ((track_chunk_q - out_chunk_q) < (hdr_wr_q - out_chunk_q)
-        && track_hdr_q == hdr_mem_q[track_chunk_q[HdrPtrW-1:0]]
-        && track_offset_q < TotalW'(track_hdr_q.bytes)
+    assign frame_parts[14] = !chunk_known_q || ((track_chunk_q - out_chunk_q) <= (in_chunk_q - out_chunk_q)
+        && (track_known ?
+            (track_hdr_q == hdr_mem_q[track_chunk_q[HdrPtrW-1:0]]
+             && track_offset_q < TotalW'(track_hdr_q.bytes)) :
+            (tracking_q && (track_chunk_q == in_chunk_q || track_offset_q
+                < TotalW'(u_eg_chunk_contract.early_q[track_chunk_q[HdrPtrW-1:0]].bytes))))
         && (tracking_q || (track_chunk_q == out_chunk_q && track_offset_q < out_offset_q)));
     assign frame_parts[15] = 32'(owed) == 32'(shadow_count_q) + 32'(dut.u_buf.credit_q) && (dut.u_buf.credit_q == '0 || group_valid);
     // Contract shadow state against the credits owed. The sequencer's bound
@@ -955,7 +991,10 @@ module sj_egress_fv
             && u_cm_contract.expect_bytes_q < PieceBytesW'(BlockBytes)));
     assign frame_parts[17] = u_eg_chunk_contract.wr_ptr_q == hdr_wr_q[HdrPtrW-1:0]
         && u_eg_chunk_contract.rd_ptr_q == in_chunk_q[HdrPtrW-1:0]
-        && 32'(chunks_open) == 32'(hdr_count) && 32'(chunk_offset) == 32'(in_offset_q);
+        && 32'(chunks_open) == (in_covered ? 32'(hdr_count) : 0)
+        && 32'(chunks_early) == (in_covered ? 0 : 32'(SeqW'(in_chunk_q - hdr_wr_q)))
+        && 32'(chunk_offset) == 32'(in_offset_q);
+    assign frame_parts[18] = piece_early_ok == '1;
     assign frame_ok = &frame_parts;
 
     localparam int DataParts = 8;
@@ -1032,6 +1071,7 @@ module sj_egress_fv
       tracked_failed_out : cover (track_in_beat && track_fail_q && out_chunk_q != '0);
       stalled_beat : cover (stalled_q && track_in_beat);
       ram_piece_out : cover (track_in_beat && track_ram_q);
+      late_header_out : cover (track_in_beat && track_late_q && out_chunk_q != '0);
       cm_interleaved_out :
       cover (track_in_beat && track_cm_q && out_chunk_q >= SeqW'(2)
           && prev_ctx_q != track_hdr_q.ctx && prev2_ctx_q == track_hdr_q.ctx);

@@ -110,7 +110,10 @@ This is release 1.0. It has every feature of the requirements in both
 builds, and no known issue below is data corruption or a hang. The runs
 that declare it were made on the RTL of commit 03f475d, which later commits
 leave unchanged (they change the netlist testbench, the `make gate` target,
-one layout setting of the decrypt sequencer, documents and this README):
+one layout setting of the decrypt sequencer, documents and this README),
+except the planner's late egress header (design review DR25). That change
+touches `sj_ctx` only, whose synthesis, layouts and netlist test below were
+not run again on it:
 
 - `.ci/run` (`make ci`, with every default formal task) passed on a clean
   clone with an empty `HOME` on two cores, on commit 23e52cb in 60.0
@@ -118,9 +121,10 @@ one layout setting of the decrypt sequencer, documents and this README):
 - `make synth` passed on both builds at 575 MHz, and `make gate` on the
   small and the large netlist of that run;
 - `make pnr` passed sign-off for all 21 entries of its default list
-  (`PNR_UNITS`): both builds of `sj_ctx` and `sj_ingress` and both
-  directions of the small `sj_xts_seq` on this RTL, and the other 15 on
-  earlier commits whose sources and flow settings are the same as now.
+  (`PNR_UNITS`): both builds of `sj_ingress` and both directions of the
+  small `sj_xts_seq` on this RTL, both builds of `sj_ctx` on the RTL just
+  before DR25, and the other 15 on earlier commits whose sources and flow
+  settings are the same as now.
 
 Formal verification is part of the release as it stands. The planner proof,
 the repacker's tracked byte and the two-lane sequencer and egress proofs
@@ -148,10 +152,10 @@ in intake's descriptor copy.
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 667 of 670 lines (99.6%), 932 of 932 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
-| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 13), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 9 (reaching pieces on both lanes and a stealing pair, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
+| order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 11), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 6 on this RTL (both builds of `sj_ctx` and `sj_ingress`, both directions of the small `sj_xts_seq`) and 15 on earlier commits with the same sources and settings | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 4 on this RTL (both builds of `sj_ingress`, both directions of the small `sj_xts_seq`), both builds of `sj_ctx` on the RTL just before DR25, and 15 on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 60.0 minutes (3,599 s) on commit 23e52cb with `taskset -c 0,1`, with a layout route and synthesis, formal and test jobs on the other six cores, formal included (24 minutes of it). CI's own machine ran the same commit in 39.8 minutes | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -226,8 +230,8 @@ costs its direction about one cipher latency of idle slots.
   byte counts (12-bit I/O and unit sizes). The planner is proved only for
   9 cycles from reset, because no solver tried finished the next step and
   two attempts at an induction did not close. Its cover takes the tail of a
-  stealing I/O after another context's chunk at step 12, so the release
-  target's bounded form needs 13 cycles there. From frame 8 on each frame
+  stealing I/O after another context's chunk at step 10, so the release
+  target's bounded form needs 11 cycles there. From frame 8 on each frame
   costs about ten times the one before, also with two contexts, narrowed
   values and ready inputs held high, so a narrower harness does not close
   the gap. The repacker's tracked byte (every window byte leaves once, in
@@ -245,7 +249,7 @@ costs its direction about one cipher latency of idle slots.
   tail follows its held block. The sequencer takes every tweak as zero (the
   tweak generator's own contract is proved, on narrowed values, but assumed
   nowhere), and the key manager's read port is in no job. At two lanes the
-  sequencer is proved only for 15 cycles from reset and egress for 9,
+  sequencer is proved only for 15 cycles from reset and egress for 7,
   because their helper assertions follow one piece a cycle, and the
   repacker for 5 in a task that is not default.
 - The whole-block order tasks (`order` and `order_cover` of
