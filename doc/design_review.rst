@@ -6,8 +6,10 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. A second review of the plan added DR12 to
 DR16, and DR17 and DR18 are faults in the plan found while the units were
 built. DR19, DR20, DR22 and DR24 were found when ``sj_ctx`` was laid out
-alone, DR23 when the encrypt sequencer was, and DR25 by a latency
-measurement of a write stream during a tweak encryption. The
+alone, DR23 when the encrypt sequencer was, DR25 by the latency tests of
+unit sizes with a tail, DR26 by a latency measurement of a write stream
+during a tweak encryption, and DR27 and DR28 in a review of those two
+fixes. The
 abort cases DR14 and DR15 no longer apply because abort was dropped from
 the block, which the requirements never asked for. Each row gives the failing
 case, its severity, the fix now in the design and the test or run that
@@ -296,6 +298,24 @@ exist yet says so.
        ``top-small-desc_meets_command``, ``top-small-recommit_in_flight``,
        ``make pnr`` (``sj_ctx@small`` and ``sj_ctx@large`` pass)
    * - DR25
+     - A chunk of an I/O whose unit size is not a multiple of 16, for
+       example a 448-byte chunk after a 32-byte one in 520-byte units. The
+       planner held the chunk's first segment until ``sj_planner_count`` had
+       worked out its egress count, two cycles, or three plus one per set
+       bit of the quotient when the chunk ran into the next unit, so every
+       block of the chunk left 42 to 45 cycles after its last ingress beat.
+     - target missed
+     - The first segment is queued at once and the count runs beside the
+       later segments. The header follows as a late header, on the port
+       within 10 cycles unless an earlier one waits there, and the cut
+       stage loads no other chunk before it is queued. Pieces that reach
+       egress first wait in its buffer, and the packer starts their chunk
+       once the header is in.
+     - ``top-small-latency_units``, ``top-large-latency_units``, ``unit-ctx`` (the 10-cycle bound),
+       ``top-small-cts_header_stall``, ``top-large-cts_header_stall``,
+       ``unit-egress`` and ``unit-egress_l2`` (pieces ahead of their
+       header), formal jobs ``planner`` and ``egress``
+   * - DR26
      - Small build, slot 0 under a rotation of 4096-byte units, a write I/O
        32 bytes and a read I/O 4032 bytes into their first unit. A 448-byte
        write chunk and a 2048-byte read chunk start together, so the read
@@ -304,7 +324,7 @@ exist yet says so.
        group it had planned, and every write block from the sixth on left
        41 cycles after its last ingress beat. A write chunk that runs into
        its own next unit lost the cycle the same way.
-     - latency
+     - target missed
      - The generator asks the write port for a one-cycle bubble in the
        cycle after the grant, and the job waits two cycles ahead of the
        resolver, so the encryption enters lane 0 exactly 8 cycles after
@@ -318,3 +338,31 @@ exist yet says so.
        of every job), ``unit-ingress`` (port closed after every request),
        ``unit-seq_enc`` (slot after a bubble), formal jobs ``tweak``,
        ``ingress`` and ``seq``, ``top-small-throughput_small``
+   * - DR27
+     - A chunk sent right behind a short chunk of a unit with a tail on the
+       same port, for example 16 bytes inside a 520-byte unit and then 64
+       bytes of another context in 4096-byte units, both tweaks ready. The
+       cut stage loads no chunk while the short chunk's egress count runs,
+       so the second chunk's first segment leaves a cycle late and its
+       blocks leave 41 cycles after their last ingress beat.
+     - target missed
+     - None yet. Reserving the late header's place in the egress header
+       queue at the first segment, with the count filled in later, would
+       let the next chunk load at once. A chunk of 32 bytes or more keeps
+       40 cycles, because its beats outlast the count.
+     - ``top-small-latency_after_short`` and
+       ``top-large-latency_after_short``, known issues
+   * - DR28
+     - Small build. A write chunk ends its beats early (``tuser_bytes`` 48,
+       ``tlast`` on the first beat), so the port inserts zero beats with
+       ``tready`` low. A bubble requested for a tweak encryption in that
+       time would fall on a cycle that already has ``tready`` low, yet a
+       fill beat enters behind it, and the encryption's lane slot would
+       meet that beat's piece. The next chunk's blocks would leave 41 or 42
+       cycles after their last ingress beat.
+     - target missed
+     - A bubble holds the zero fill for one cycle as well as ``tready``.
+       It never waits for the fill to end, because a full chunk buffer can
+       hold a fill until this very tweak has let the buffer drain.
+     - ``unit-ingress`` (port closed after every request), formal job
+       ``ingress`` (cover of a fill held by a bubble)
