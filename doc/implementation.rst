@@ -136,8 +136,8 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-Both builds of the RTL before the planner's late egress header (design
-review DR25) meet 1739 ps with every path, port paths included, and leave no memory over 4,096 bits. The two runs went one after
+Both builds of the RTL of release 1.0, before the two latency mends
+(design review DR25 and DR26), meet 1739 ps with every path, port paths included, and leave no memory over 4,096 bits. The two runs went one after
 the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with
 layouts and other jobs running beside them.
 
@@ -507,7 +507,9 @@ most 40,000 cells, so some units are laid out in parts.
 Every run uses 45% core utilization and a placement density of 0.60,
 except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
-at 45% their detailed routes had not converged.
+at 45% their detailed routes had not converged. The small tweak generator
+starts at 35% and 0.55 since its lane slot waits behind the write port's
+bubble (note (i)).
 
 Five units have timing repair settings of their own, all in
 ``syn/config.mk``. The tweak generator, the ingress unit and the small
@@ -544,8 +546,11 @@ outputs came out of the tree only 20 ps inside their budget.
 Each run below used two or three cores of a machine shared with the other layouts,
 with synthesis and with CI. The table gives the latest run of every entry.
 Every entry ran on the present RTL or on sources and settings that have not
-changed since, except ``sj_ctx``, whose planner has changed since its runs
-(the late egress header of design review DR25). The slacks are the worst of all paths at that corner,
+changed since, except five whose sources changed with the two latency mends
+(design review DR25 and DR26) and which were not laid out again: both builds
+of ``sj_ctx``, the large ``sj_ingress``, the small decrypt ``sj_xts_seq``
+and the small ``sj_tweak_gen``. Their rows give the runs on the RTL of
+release 1.0 (commit 03f475d). The slacks are the worst of all paths at that corner,
 including the recovery and removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every passing netlist also passes the
 gate-level reset check below, and the small egress netlist its chunk test.
@@ -706,15 +711,15 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (a)
    * - ``sj_ingress@small``
-     - 14,601 and 5 macros
+     - 14,634 and 5 macros
      - 2,959
-     - 48.8
-     - 41.1
-     - 251.9
-     - 9.7
+     - 171.8
+     - 39.7
+     - 304.0
+     - 17.5
      - 0
      - 0
-     - pass (b)
+     - pass (i)
    * - ``sj_ingress@large``
      - 24,037 and 9 macros
      - 5,152
@@ -736,15 +741,15 @@ set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
      - 0
      - pass (c)
    * - ``sj_xts_seq:enc@small``
-     - 36,656 and 3 macros
-     - 5,944
-     - 28.6
-     - 75.7
-     - 488.9
-     - 24.6
+     - 36,040 and 3 macros
+     - 5,910
+     - 68.8
+     - 51.0
+     - 516.0
+     - 0.8
      - 0
      - 0
-     - pass (c)
+     - pass (i)
    * - ``sj_tweak_gen@small``
      - 46,248 and 3 macros
      - 6,880
@@ -1030,6 +1035,18 @@ that the resizer had placed under a macro halo, out of reach of the
 placer's default search of 500 sites. ``syn/config.mk`` now lets the
 placer search 100 um for a free site.
 
+(i) The two latency mends changed the small write port, the small
+sequencer and the small tweak generator (design review DR26). On the
+present RTL the small ``sj_ingress`` passed sign-off at its first run, with
+the figures in the table, on two cores. The encrypt ``sj_xts_seq`` passed at its first run too, on three cores,
+with only
+0.8 ps of hold at BC, which the next change of its logic should give a
+larger margin. Both netlists pass the gate-level reset check, which now
+holds the bubble request known, because it comes from a reset flop of the
+tweak generator. The small ``sj_tweak_gen`` stopped in global routing at 45%
+utilization with 21 overflowed edges, mostly on M3 and M4, after 8 minutes
+of global routing on three cores. Its second run starts at 35% and 0.55.
+
 Gate-level reset check
 ----------------------
 
@@ -1239,10 +1256,12 @@ What was not run
   timing is known only from ``make synth``, before placement.
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
-* ``make pnr``'s default list was not run whole in one go. Both builds of
-  ``sj_ingress`` and both directions of the small ``sj_xts_seq`` ran on the
-  present RTL, and both builds of ``sj_ctx`` on the RTL just before the
-  planner's late egress header. The small ``sj_cts`` and rounds 1,
+* ``make pnr``'s default list was not run whole in one go. The small
+  ``sj_ingress`` and the small encrypt ``sj_xts_seq`` ran on the present
+  RTL, and both builds of ``sj_ctx``, the large ``sj_ingress``, the small
+  decrypt ``sj_xts_seq`` and the small ``sj_tweak_gen`` on the RTL of
+  release 1.0. ``make synth`` and ``make gate`` were not run on the present
+  RTL. The small ``sj_cts`` and rounds 1,
   2 and 14 of both lanes ran on the RTL just before the sequencer's stage 1
   moved into ``sj_seq_unit``, and the small ``sj_egress``, ``sj_scope``,
   ``sj_regs``, ``sj_tweak_jump``, ``sj_tweak_gen`` and ``sj_keymgr`` and the

@@ -106,39 +106,40 @@ with any data, or by a reset.
 
 ## Release status
 
-This is release 1.0. It has every feature of the requirements in both
-builds, and no known issue below is data corruption or a hang. The runs
-that declare it were made on the RTL of commit 03f475d, which later commits
-leave unchanged (they change the netlist testbench, the `make gate` target,
-one layout setting of the decrypt sequencer, documents and this README),
-except the planner's late egress header (design review DR25). That change
-touches `sj_ctx` only, whose synthesis, layouts and netlist test below were
-not run again on it:
+Release 1.0 is commit 3d7047d. Its runs were made on the RTL of commit
+03f475d and are kept in `doc/implementation.rst`. The present RTL is not a
+release. It differs from release 1.0 in two mends of the 40-cycle latency,
+and its layouts, synthesis and netlist test are not complete:
 
-- `.ci/run` (`make ci`, with every default formal task) passed on a clean
-  clone with an empty `HOME` on two cores, on commit 23e52cb in 60.0
-  minutes (3,599 s), and CI's own machine ran that commit in 39.8 minutes;
-- `make synth` passed on both builds at 575 MHz, and `make gate` on the
-  small and the large netlist of that run;
-- `make pnr` passed sign-off for all 21 entries of its default list
-  (`PNR_UNITS`): both builds of `sj_ingress` and both directions of the
-  small `sj_xts_seq` on this RTL, both builds of `sj_ctx` on the RTL just
-  before DR25, and the other 15 on earlier commits whose sources and flow
-  settings are the same as now.
+- A chunk of an I/O whose unit size is not a multiple of 16 sends its
+  first segment at once, and its egress header follows when the planner has
+  worked out the chunk's egress count (`sj_planner`, design review DR25).
+- In the small build every tweak encryption takes a slot of write lane 0
+  that the write port has kept free with a one-cycle bubble (`sj_tweak_gen`,
+  `sj_ingress`, `sj_xts_seq`, design review DR26).
 
-Formal verification is part of the release as it stands. The planner proof,
-the repacker's tracked byte and the two-lane sequencer and egress proofs
-are bounded, and the composition of the unit proofs has gaps. The known
-issues list them.
+`.ci/run` passes on the present RTL (see the measured results). The small
+`sj_ingress` and the encrypt direction of the small `sj_xts_seq` were laid
+out again and pass sign-off. The small `sj_tweak_gen` was laid out once and
+its global route overflowed, so a second run starts it sparser. Both builds
+of `sj_ctx` (new planner logic), the decrypt direction of the small
+`sj_xts_seq` and the large `sj_ingress` (an unused port each) have not been
+laid out on this RTL, and `make synth` and `make gate` have not been
+run on it.
+
+Formal verification stands as in release 1.0, with the egress and planner
+proofs extended to headers that follow their chunk's first segment. The
+planner proof, the repacker's tracked byte and the two-lane sequencer and
+egress proofs are bounded, and the composition of the unit proofs has gaps.
+The known issues list them.
 
 ## Measured results
 
-Every figure comes from the RTL of commit 03f475d: the tests, coverage,
-mutants and formal of `make ci`, synthesis, the netlist test and the
-layouts (see the known issues for the layouts that ran on other commits
-with the same sources). The large build's
-key-clearing scan was run by hand on commit 8bcbd15, whose RTL differs only
-in intake's descriptor copy.
+The test, coverage, mutant, formal and `.ci/run` figures come from the
+present RTL. Synthesis and the netlist test ran on the RTL of release 1.0
+(commit 03f475d), and the layout row says which entries ran on which RTL.
+The large build's key-clearing scan was run by hand on commit 8bcbd15,
+whose RTL differs from release 1.0 only in intake's descriptor copy.
 
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
@@ -147,15 +148,15 @@ in intake's descriptor copy.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.01%, dec 49.22% | enc 33.17%, dec 32.77% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth`, on the RTL of release 1.0 |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 667 of 670 lines (99.6%), 932 of 932 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 11), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | 21 of 21 pass: 4 on this RTL (both builds of `sj_ingress`, both directions of the small `sj_xts_seq`), both builds of `sj_ctx` on the RTL just before DR25, and 15 on earlier commits with the same sources and settings | | `make pnr` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build), on the RTL of release 1.0 |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing once (see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 60.0 minutes (3,599 s) on commit 23e52cb with `taskset -c 0,1`, with a layout route and synthesis, formal and test jobs on the other six cores, formal included (24 minutes of it). CI's own machine ran the same commit in 39.8 minutes | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -164,22 +165,34 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- Of the 21 default layout entries, 6 ran on the RTL of commit 03f475d:
-  both builds of `sj_ctx` and `sj_ingress` and both directions of the small
-  `sj_xts_seq`. The large `sj_ctx` passed in its fourth attempt, after
-  intake registers the namespace entry before its compares and copies the
-  descriptor in every idle cycle, with no hold margin. Because of
-  the entry register a descriptor takes one cycle more than before, and
-  `desc_ready` rises five cycles after `desc_valid` at the earliest (39
-  cycles when the namespace's unit size is not a multiple of 16). The small
-  decrypt `sj_xts_seq` passed in its second attempt on this RTL, with a 30
-  ps hold margin. The small `sj_cts` and rounds 1, 2 and 14 of both AES
-  lanes ran on sources and flow settings equal to those of commit 4f5dac7
-  and every later commit, and the small `sj_egress`, `sj_scope`, `sj_regs`,
-  `sj_tweak_jump`, `sj_tweak_gen` and `sj_keymgr` and the large `sj_egress`
-  and `sj_regs` on earlier commits, on all of which their sources and flow
-  settings are the same as now. `doc/implementation.rst`
+- A chunk sent right behind a chunk of 16 bytes of a unit with a tail, on
+  the same port, leaves 41 cycles after its last ingress beat
+  (`latency_after_short`, both builds). The planner loads no chunk while a
+  short chunk's egress count runs, and a chunk of 16 bytes has no second beat
+  to cover it (design review DR27). Chunks of 32 bytes or more keep 40.
+- Seven layout entries changed with the two latency mends. On the present
+  RTL the small `sj_ingress` and the encrypt direction of the small
+  `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` failed its first run
+  at global routing with 21 overflowed edges at 45% utilization, and
+  `syn/config.mk` now starts it at 35% (density 0.55), whose run had not
+  finished when these figures were written. Both builds of `sj_ctx`, the
+  small decrypt `sj_xts_seq` and the large `sj_ingress` were not laid out
+  again. Of the other 14 entries, the small `sj_cts` and rounds 1, 2 and 14
+  of both AES lanes ran on sources and flow settings equal to those of
+  commit 4f5dac7 and every later commit, and the small `sj_egress`,
+  `sj_scope`, `sj_regs`, `sj_tweak_jump` and `sj_keymgr` and the large
+  `sj_egress` and `sj_regs` on earlier commits, on all of which their
+  sources and flow settings are the same as now. `doc/implementation.rst`
   lists every run with its figures.
+- `make synth` and `make gate` have not been run on the present RTL, and
+  `make equiv`'s check of the sequencer against its one-module form
+  (`SEQ_BASE`) no longer applies, because the sequencer gained the bubble
+  input and the small encrypt direction plans around it. `make equiv` is
+  outside CI.
+- Because of intake's registered namespace entry, a descriptor takes one
+  cycle more than before, and `desc_ready` rises five cycles after
+  `desc_valid` at the earliest (39 cycles when the namespace's unit size is
+  not a multiple of 16).
 - `.ci/run` took 60.0 minutes on two cores with a layout and other jobs
   on the other six cores, at the one-hour target, and 72.3
   minutes on the release candidate while those jobs at times filled the
