@@ -366,3 +366,36 @@ exist yet says so.
        hold a fill until this very tweak has let the buffer drain.
      - ``unit-ingress`` (port closed after every request), formal job
        ``ingress`` (cover of a fill held by a bubble)
+   * - DR29
+     - An overrun of a stealing I/O whose last chunk left a held block. Its
+       first segment is the tail, and once it is pushed the cut stage's
+       record no longer shows the open bytes or the held block. A header
+       built after that push would give ``c`` bytes instead of
+       ``open + c + 16``.
+     - data corruption (egress byte count)
+     - Only a stealing chunk in cut mode takes a late header. Ended,
+       overrun, failed, idle and bad chunks queue their header with their
+       first segment as before.
+     - formal job ``planner`` (egress header contract), ``top-*-cts_errors``
+   * - DR30
+     - A stealing chunk whose egress count is zero, for example 16 bytes
+       that only complete the held block of a 520-byte unit. A late header
+       of 0 bytes would give every later chunk of the direction its
+       predecessor's sideband, and a cut stage that waits for a header that
+       never comes would hang.
+     - data corruption or hang
+     - The count queues its header only when it is nonzero, and frees the
+       cut stage either way.
+     - ``eg_hdr_nonzero`` of the egress header contract (formal job
+       ``planner`` and every top-level test), ``top-*-cts_units``
+   * - DR31
+     - The planner's header credit. ``sj_top`` lets a waiting first segment
+       through on any header that egress takes, so a late header taken
+       ahead of the next chunk's own header would let that chunk's segment
+       leave early and push the credit out of range.
+     - minor (broken contract)
+     - Each egress header queue entry carries a late bit. Late headers do
+       not count as credit, and a waiting first segment is not offered
+       while a late header is at the head of the queue.
+     - ``header_credit_bounded`` in every top-level test,
+       ``top-*-cts_header_stall``

@@ -587,6 +587,13 @@ one flop of ``sj_seq_unit`` loads another input fails the small write-side
 set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
 ``SEQ_SETS`` some of the sequencer's sets.
 
+The ``seq`` check held until the sequencer gained the bubble input of the
+small build's tweak slot (design review DR26). It now fails at all four
+sets, as it must, because the new port alone breaks the match and the small
+write direction plans around the bubble. It stays in the script for the
+RTL it was written against, and only ``round`` and ``wbuf`` apply to the
+present RTL.
+
 .. list-table::
    :header-rows: 1
 
