@@ -8,7 +8,7 @@ DR16, and DR17 and DR18 are faults in the plan found while the units were
 built. DR19, DR20, DR22 and DR24 were found when ``sj_ctx`` was laid out
 alone, DR23 when the encrypt sequencer was, DR25 by the latency tests of
 unit sizes with a tail, DR26 by a latency measurement of a write stream
-during a tweak encryption, and DR27 and DR28 in a review of those two
+during a tweak encryption, and DR27 to DR31 in a review of those two
 fixes. The
 abort cases DR14 and DR15 no longer apply because abort was dropped from
 the block, which the requirements never asked for. Each row gives the failing
