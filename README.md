@@ -120,8 +120,8 @@ and its layouts, synthesis and netlist test are not complete:
 
 `.ci/run` passes on the present RTL (see the measured results). The small
 `sj_ingress` and the encrypt direction of the small `sj_xts_seq` were laid
-out again and pass sign-off. The small `sj_tweak_gen` was laid out once and
-its global route overflowed, so a second run starts it sparser. Both builds
+out again and pass sign-off. The small `sj_tweak_gen` was laid out twice and
+its global route overflowed both times. Both builds
 of `sj_ctx` (new planner logic), the decrypt direction of the small
 `sj_xts_seq` and the large `sj_ingress` (an unused port each) have not been
 laid out on this RTL, and `make synth` and `make gate` have not been
@@ -144,9 +144,10 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | figure | target | small build | large build | measured by |
 |---|---|---|---|---|
 | throughput, 512-byte units, both directions busy | 90% (small), 88% (large) of the lanes' width | enc 93.85%, dec 100.0% | enc 99.96%, dec 99.31% | `make test` (`top-small-throughput_small`, `top-large-throughput_large_512`) |
-| throughput, 4 KiB units, 512-byte chunks, 64 contexts | 95% (large) | | enc 100.0%, dec 100.0% | `make test` (`top-large-throughput_large_4k`) |
+| throughput, 4 KiB I/Os of one 4 KiB unit, 512-byte chunks, 64 contexts | 95% (large) | | enc TBD4K | `make test` (`top-large-throughput_large_4k`) |
+| throughput, I/Os of one 512-byte unit, 64 contexts, both directions busy | none (below the targets, which assume 4 KiB I/Os) | TBDSHORTS | TBDSHORTL | `make test` (`top-*-throughput_short_io`) |
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.01%, dec 49.22% | enc 33.17%, dec 32.77% | `make test` (`top-*-cts_throughput`) |
-| latency, last ingress beat to egress beat, tweak ready | at most 40 cycles | 40 | 40 | `make test` (`top-*-latency`) |
+| latency, last ingress beat to egress beat, tweak ready, for every block that `doc/interface.rst` holds to it | at most 40 cycles | 40 in `latency`, `latency_units` (520-, 100- and 4104-byte units, chunks inside a unit and into the next) and `latency_shared` (a chunk beside a new unit of the other direction or of its own); 41 for a chunk sent right behind a 16-byte chunk of a 520-byte unit (`latency_after_short`, a known issue) | the same as the small build | `make test` (`top-*-latency`, `top-*-latency_units`, `top-*-latency_shared`, `top-*-latency_after_short`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth`, on the RTL of release 1.0 |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
@@ -156,7 +157,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 11), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build), on the RTL of release 1.0 |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing once (see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing twice (21 and 27 overflowed edges, see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME`, two cores | within one hour for this release (the CI limit is two hours) | 60.0 minutes (3,599 s) on commit 23e52cb with `taskset -c 0,1`, with a layout route and synthesis, formal and test jobs on the other six cores, formal included (24 minutes of it). CI's own machine ran the same commit in 39.8 minutes | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -172,10 +173,12 @@ costs its direction about one cipher latency of idle slots.
   to cover it (design review DR27). Chunks of 32 bytes or more keep 40.
 - Seven layout entries changed with the two latency mends. On the present
   RTL the small `sj_ingress` and the encrypt direction of the small
-  `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` failed its first run
-  at global routing with 21 overflowed edges at 45% utilization, and
-  `syn/config.mk` now starts it at 35% (density 0.55), whose run had not
-  finished when these figures were written. Both builds of `sj_ctx`, the
+  `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` misses sign-off after
+  two attempts, both stopped by congestion in global routing: 21 overflowed
+  edges at 45% utilization, and 27 at 35% with a placement density of 0.55
+  (the setting now in `syn/config.mk`). Its clock tree step inserted 12,777
+  hold buffers against 10,666 on the RTL of release 1.0, so the new inputs
+  that go straight into flops are the place to look first. Both builds of `sj_ctx`, the
   small decrypt `sj_xts_seq` and the large `sj_ingress` were not laid out
   again. Of the other 14 entries, the small `sj_cts` and rounds 1, 2 and 14
   of both AES lanes ran on sources and flow settings equal to those of
