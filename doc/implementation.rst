@@ -507,9 +507,7 @@ most 40,000 cells, so some units are laid out in parts.
 Every run uses 45% core utilization and a placement density of 0.60,
 except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
-at 45% their detailed routes had not converged. The small tweak generator
-starts at 35% and 0.55, which did not clear its global routing congestion
-either (note (i)).
+at 45% their detailed routes had not converged.
 
 Five units have timing repair settings of their own, all in
 ``syn/config.mk``. The tweak generator, the ingress unit and the small
@@ -1055,7 +1053,7 @@ utilization with 21 overflowed edges, mostly on M3 and M4, after 8 minutes
 of global routing on three cores. Its clock tree step had inserted 12,777
 hold buffers, against 10,666 on the RTL of release 1.0 (note (d)). A second
 run at 35% and 0.55 stopped in global routing too, with 27 overflowed edges,
-so density alone does not clear it. Fewer hold buffers on the new inputs
+so density alone does not clear it, and the unit keeps the default 45%. Fewer hold buffers on the new inputs
 that go straight into flops is the next thing to try.
 
 Gate-level reset check

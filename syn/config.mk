@@ -84,15 +84,11 @@ export ADDER_MAP_FILE :=
 
 # Floorplan. The register file and the context unit of the large build
 # are mostly wide multiplexers into flop arrays and records, and at 45%
-# their detailed routes did not converge, so they start sparser. The small
-# tweak generator's global route overflowed at 45% once its lane slot waited
-# behind the write port's bubble.
+# their detailed routes did not converge, so they start sparser.
 SJ_UTILIZATION_sj_regs_large = 30
 SJ_UTILIZATION_sj_ctx_large = 35
 SJ_DENSITY_sj_regs_large = 0.50
 SJ_DENSITY_sj_ctx_large = 0.55
-SJ_UTILIZATION_sj_tweak_gen_small = 35
-SJ_DENSITY_sj_tweak_gen_small = 0.55
 export CORE_UTILIZATION ?= $(or $(SJ_UTILIZATION_$(SJ_UNIT)_$(SJ_BUILD)),45)
 export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 

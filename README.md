@@ -175,8 +175,8 @@ costs its direction about one cipher latency of idle slots.
   RTL the small `sj_ingress` and the encrypt direction of the small
   `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` misses sign-off after
   two attempts, both stopped by congestion in global routing: 21 overflowed
-  edges at 45% utilization, and 27 at 35% with a placement density of 0.55
-  (the setting now in `syn/config.mk`). Its clock tree step inserted 12,777
+  edges at 45% utilization, and 27 at 35% with a placement density of 0.55,
+  so `syn/config.mk` keeps the default 45%. Its clock tree step inserted 12,777
   hold buffers against 10,666 on the RTL of release 1.0, so the new inputs
   that go straight into flops are the place to look first. Both builds of `sj_ctx`, the
   small decrypt `sj_xts_seq` and the large `sj_ingress` were not laid out
