@@ -152,7 +152,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth`, on the RTL of release 1.0 |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 667 of 670 lines (99.6%), 932 of 932 branches, with 11 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 673 of 676 lines (99.6%), 938 of 938 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 11), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
@@ -325,7 +325,7 @@ from the RTL with its parameters),
 `mutants-check` (every row of the mutant table still finds its old text on
 its line), `formal` (every default task, which leaves out the top-level order tasks, see the known
 issues), `coverage` and `mutants`. `coverage` builds every unit testbench and the top-level builds
-once, with line and user coverage, and runs the 17 unit tests and the 95
+once, with line and user coverage, and runs the 17 unit tests and the 107
 top-level tests of `dv/top/tests.mk` on fixed seeds with assertions on.
 That one run is both the test result and the coverage result, and it fails
 on a failing test, when lines or branches of `rtl/` fall below 90%, or when
