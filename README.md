@@ -118,14 +118,14 @@ and its layouts, synthesis and netlist test are not complete:
   that the write port has kept free with a one-cycle bubble (`sj_tweak_gen`,
   `sj_ingress`, `sj_xts_seq`, design review DR26).
 
-Every stage of `make ci` passes on the present RTL (see the measured results for the runs). The small
-`sj_ingress` and the encrypt direction of the small `sj_xts_seq` were laid
-out again and pass sign-off. The small `sj_tweak_gen` was laid out twice and
-its global route overflowed both times. Both builds
+Every stage of `make ci` passes on the present RTL (see the measured results
+for the runs). The small `sj_ingress` and the encrypt direction of the small
+`sj_xts_seq` were laid out again and pass sign-off. The small `sj_tweak_gen`
+was laid out twice and its global route overflowed both times. Both builds
 of `sj_ctx` (new planner logic), the decrypt direction of the small
 `sj_xts_seq` and the large `sj_ingress` (an unused port each) have not been
-laid out on this RTL, and `make synth` and `make gate` have not been
-run on it.
+laid out on this RTL, and `make synth` and `make gate` have not been run on
+it.
 
 Formal verification stands as in release 1.0, with the egress and planner
 proofs extended to headers that follow their chunk's first segment. The
