@@ -776,6 +776,7 @@ Results
      - ``smtbmc yices``, depth 12
      - pass, the four covers reached by step 6
      - 3 s
+
 The four default tasks of ``repack`` took 3 min 39 s together with one
 engine at a time (``sby -j 1``), on a machine with two layout runs at a load
 average of about 12. The times above are each task's share of that run.
