@@ -158,7 +158,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build), on the RTL of release 1.0 |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing twice (21 and 27 overflowed edges, see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | on commit 59eec9e with `taskset -c 0-4` beside a layout and test jobs: `lint`, `elab`, `unit-paths`, `mutants-check` and `formal` passed (formal 35 minutes, of it 13 minutes for `egress`). Its `coverage` and `mutants` stages had not finished when these figures were written. `make coverage` and `make mutants` passed on commit dc87cd5, whose RTL and testbench are the same, in a clone on three cores. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
+| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 55.1 minutes (3,304 s) on commit 59eec9e with `taskset -c 0-4`, beside a layout and other test jobs, formal included (35 minutes of it, 13 for `egress`). Later commits change documents only. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
