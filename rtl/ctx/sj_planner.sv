@@ -6,9 +6,9 @@
 // advanced record back with the chunk's last segment. Held records take that
 // write-back when it hits their context, so back-to-back chunks of one context
 // cost no cycle. An I/O whose units have a tail gets one segment per unit with
-// the stealing flags. Its egress count needs the chunk end modulo the unit
-// size, so its header is worked out beside the chunk's segments and queued
-// after its first one.
+// the stealing flags. A chunk of such an I/O that runs past its unit's end
+// needs the chunk end modulo the unit size for its egress count, so its header
+// is worked out beside the chunk's segments and queued after its first one.
 module sj_planner
   import sj_pkg::*;
 #(
@@ -382,17 +382,37 @@ module sj_planner
 
   assign seg_last  = seg.chunk_last;
 
-  // Egress header of the chunk. A stealing chunk that is cut normally queues
-  // its first segment at once and its header when the count is done. Every
-  // other chunk queues its header with its first segment.
-  assign late_hdr  = first_cut_q && steal_cut_q && mode == ModeCut;
+  // Egress header of the chunk. A stealing chunk that is cut normally and
+  // runs past its unit's end queues its first segment at once and its header
+  // when the count is done. Every other chunk queues its header with its
+  // first segment. A chunk right behind a short one would otherwise wait for
+  // that count and miss the 40-cycle latency.
+  assign late_hdr  = first_cut_q && steal_cut_q && mode == ModeCut && !in_unit;
   assign eg_io_end = !idle_like && (mode == ModeOverrun || chunk_ends);
+
+  // Count of a stealing chunk inside its unit. It ends at its last whole
+  // block less a block held for the tail, or takes every byte and a block
+  // held earlier when it ends the unit.
+  logic [ChunkBytesW-1:0] unit_count;
+  logic unit_count_nonzero;
+
+  always_comb begin
+    if (exact) begin
+      unit_count = open_plus + (past_held ? ChunkBytesW'(16) : '0);
+      unit_count_nonzero = open_plus != '0 || past_held;
+    end else begin
+      unit_count = {open_plus[ChunkBytesW-1:4], 4'b0000} - (held_here ? ChunkBytesW'(16) : '0);
+      unit_count_nonzero = open_plus[ChunkBytesW-1:4] != (ChunkBytesW - 4)'(held_here);
+    end
+  end
 
   always_comb begin
     if (idle_like) begin
       eg_bytes = bytes_cut_q;
     end else if (mode == ModeOverrun) begin
       eg_bytes = open_plus + (split_now ? ChunkBytesW'(16) : '0);
+    end else if (steal_cut_q) begin
+      eg_bytes = unit_count;
     end else if (chunk_ends) begin
       eg_bytes = open_plus;
     end else begin
@@ -403,14 +423,15 @@ module sj_planner
   // The count is nonzero when the chunk ends its I/O or completes a block.
   // In the first cycle rem_cut_q is the chunk's byte count, so reach tells
   // the second without waiting for open_plus. A stealing chunk's segments
-  // take out_last from their own place and never read eg_nonzero.
+  // take out_last from their own place and never read eg_nonzero, and a late
+  // header is queued only when its count is nonzero.
   always_comb begin
     if (idle_like) begin
       hdr_due = bytes_cut_q != '0;
     end else if (mode == ModeOverrun) begin
       hdr_due = 1'b1;
     end else if (steal_cut_q) begin
-      hdr_due = 1'b0;
+      hdr_due = in_unit && unit_count_nonzero;
     end else if (chunk_ends) begin
       hdr_due = 1'b1;
     end else begin
@@ -464,11 +485,8 @@ module sj_planner
       .count_start (count_start),
       .open_plus   (open_plus),
       .io_end      (eg_io_end),
-      .in_unit     (in_unit),
-      .exact       (exact),
       .spill       (spill),
       .past_held   (past_held),
-      .held_here   (held_here),
       .unit_bytes  (rec_cut_q.unit_bytes),
       .count_busy  (count_busy),
       .count_valid (count_valid),

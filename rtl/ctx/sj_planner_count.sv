@@ -1,10 +1,10 @@
-// Egress byte count of a chunk of a stealing I/O, worked out beside the
-// chunk's later segments from the place of its first one. We find where the
-// chunk ends in its last unit (pos) by reducing the bytes past the first
-// unit's end with a greedy shift-subtract, at most eight steps because a unit
-// has at least 17 bytes. The count is open + c less the bytes left open at
-// pos, less a held block whose tail is not complete, plus one held earlier
-// whose tail is.
+// Egress byte count of a stealing chunk that runs past its first unit's end,
+// worked out beside the chunk's later segments from the place of its first
+// one. We find where the chunk ends in its last unit (pos) by reducing the
+// bytes past the first unit's end with a greedy shift-subtract, at most eight
+// steps because a unit has at least 17 bytes. The count is open + c less the
+// bytes left open at pos, less a held block whose tail is not complete, plus
+// one held earlier whose tail is.
 module sj_planner_count
   import sj_pkg::*;
 (
@@ -16,11 +16,8 @@ module sj_planner_count
     input logic                   count_start,
     input logic [ChunkBytesW-1:0] open_plus,
     input logic                   io_end,
-    input logic                   in_unit,
-    input logic                   exact,
     input logic [ChunkBytesW-1:0] spill,
     input logic                   past_held,
-    input logic                   held_here,
 
     // The cut stage keeps the chunk's record until the count is taken
     input logic [UnitBytesW-1:0] unit_bytes,
@@ -40,19 +37,14 @@ module sj_planner_count
   } count_e;
 
   count_e count_q;
-  logic short_q;
-  logic whole_q;
   logic past_held_q;
-  logic held_here_q;
   logic io_end_q;
   logic [ChunkBytesW-1:0] open_plus_q;
   logic [ChunkBytesW-1:0] pos_q;
   logic [7:0][UnitBytesW+7:0] div_step;
   logic div_hit;
   logic [ChunkBytesW-1:0] div_sub;
-  logic [3:0] pos_low;
   logic count_minus;
-  logic count_plus;
 
   assign count_busy   = count_q != CountIdle;
   assign count_valid  = count_q == CountSum;
@@ -72,19 +64,16 @@ module sj_planner_count
   end
 
   // Count from the position
-  assign pos_low = short_q ? open_plus_q[3:0] : (whole_q ? 4'd0 : pos_q[3:0]);
-  assign count_minus = short_q ? held_here_q :
-      (!whole_q && UnitBytesW'(pos_q) >= {unit_bytes[UnitBytesW-1:4], 4'b0000});
-  assign count_plus = !short_q && past_held_q;
-  assign count_bytes = open_plus_q - ChunkBytesW'(pos_low) -
+  assign count_minus = UnitBytesW'(pos_q) >= {unit_bytes[UnitBytesW-1:4], 4'b0000};
+  assign count_bytes = open_plus_q - ChunkBytesW'(pos_q[3:0]) -
                        (count_minus ? ChunkBytesW'(16) : '0) +
-                       (count_plus ? ChunkBytesW'(16) : '0);
+                       (past_held_q ? ChunkBytesW'(16) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= CountIdle;
     end else if (count_start) begin
-      count_q <= in_unit ? CountSum : CountDivide;
+      count_q <= CountDivide;
     end else begin
       unique case (count_q)
         CountDivide: begin
@@ -108,10 +97,7 @@ module sj_planner_count
   // not fan out to these flops. Only the state waits for the push.
   always_ff @(posedge clk) begin
     if (count_load) begin
-      short_q     <= in_unit && !exact;
-      whole_q     <= exact;
       past_held_q <= past_held;
-      held_here_q <= held_here;
       io_end_q    <= io_end;
       open_plus_q <= open_plus;
       pos_q       <= spill;
