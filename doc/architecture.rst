@@ -298,10 +298,10 @@ Egress chunk header (``ctx_eg_hdr``)
    The planner sends one ``eg_hdr_t`` for every chunk whose egress byte count
    is nonzero, in chunk order, and before that chunk's first segment. The
    exception is a chunk of an I/O whose unit size is not a multiple of 16
-   that lies within its I/O and is not ``bad``. Its count is worked out
-   while the chunk is cut, so its header is a late one: it follows the first
-   segment and is on the port within 10 cycles of it, unless an earlier
-   header is still waiting there. Egress takes the next header when it
+   that lies within its I/O, is not ``bad`` and runs past the end of the unit
+   it starts in. Its count is worked out while the chunk is cut, so its
+   header is a late one: it follows the first segment and is on the port
+   within 10 cycles of it, unless an earlier header is still waiting there. Egress takes the next header when it
    starts a chunk and expects pieces whose bytes add up to ``bytes``, the
    last one tagged ``chunk_last``. Pieces that arrive before their header
    wait in the egress buffer. The planner keeps these headers in a two-entry
@@ -520,22 +520,25 @@ left, unless that header is a late one (below).
 An I/O whose unit size is not a multiple of 16 is marked ``steal`` in its
 plan record. Its chunks get one segment per unit touched, with ``flush`` and
 ``tail`` at every unit end and ``hold`` where the unit's last full block
-completes, and never fold. Its egress count depends on where the chunk ends
-in its last unit, which takes the bytes past the first unit's end modulo the
-unit size. The cut stage therefore queues such a chunk's first segment at
-once, without its header, and latches the segment's place. Beside the later
-segments ``sj_planner_count`` reduces those bytes by greedy shift-subtract
-(at most eight steps, because a unit has at least 17 bytes). The count is
-ready one cycle after the first segment when the chunk ends in its first
-unit, or two cycles plus one for every set bit of the quotient when it runs
-past it. The header then enters the egress header queue marked late, and
-the cut stage loads no other chunk before that, so the headers stay in chunk
-order. A late header earns the segment port no header credit, and a first
+completes, and never fold. A chunk that ends inside the unit it starts in
+gets its count at once: the bytes up to its last whole block less a block
+held for the tail, or, when it ends the unit, all its bytes and a block held
+earlier. Its header goes with its first segment. A chunk that runs past the
+unit's end needs the bytes past that end modulo the unit size. The cut stage
+therefore queues its first segment at once, without its header, and latches
+the segment's place. Beside the later segments ``sj_planner_count`` reduces
+those bytes by greedy shift-subtract (at most eight steps, because a unit has
+at least 17 bytes), and the count is ready two cycles after the first
+segment plus one for every set bit of the quotient. The header then enters
+the egress header queue marked late, and the cut stage loads no other chunk
+before that, so the headers stay in chunk order. Such a chunk carries its
+first unit's stealing pair, so the chunk behind it is not held to the
+40-cycle latency and may lose these cycles. A chunk that stays in its unit
+must not make the next one wait, because a 16-byte chunk is cut in one
+cycle and the chunk behind it would leave a cycle late. A late header earns the segment port no header credit, and a first
 segment that waits for its own header is not offered while a late header is
 at the head of the queue. Chunks of whole-block units, and idle, ended and
-overrun chunks of any I/O, queue their header with the first segment. For a
-chunk cut in one cycle the cut stage is busy for two, so back-to-back
-stealing chunks of one segment each come one every two cycles. An overrun that
+overrun chunks of any I/O, queue their header with the first segment. An overrun that
 finds a held block is cut as the tail followed by the rest of the chunk,
 both failed. A chunk for a busy context whose I/O has already ended is treated as
 an idle chunk, which keeps a second free from happening. A header held for

@@ -346,12 +346,14 @@ exist yet says so.
        so the second chunk's first segment leaves a cycle late and its
        blocks leave 41 cycles after their last ingress beat.
      - target missed
-     - None yet. Reserving the late header's place in the egress header
-       queue at the first segment, with the count filled in later, would
-       let the next chunk load at once. A chunk of 32 bytes or more keeps
-       40 cycles, because its beats outlast the count.
-     - ``top-small-latency_after_short`` and
-       ``top-large-latency_after_short``, known issues
+     - A stealing chunk that ends inside its unit gets its count in the
+       cycle it is cut and queues its header with its first segment, so the
+       cut stage is free at once. Only a chunk that runs past its unit's end
+       keeps the late header, and the chunk behind it follows that unit's
+       stealing pair, which exempts it from the 40 cycles.
+     - ``top-small-latency_after_short``,
+       ``top-large-latency_after_short``, ``unit-ctx``, formal job
+       ``planner``
    * - DR28
      - Small build. A write chunk ends its beats early (``tuser_bytes`` 48,
        ``tlast`` on the first beat), so the port inserts zero beats with
@@ -373,7 +375,8 @@ exist yet says so.
        built after that push would give ``c`` bytes instead of
        ``open + c + 16``.
      - data corruption (egress byte count)
-     - Only a stealing chunk in cut mode takes a late header. Ended,
+     - Only a stealing chunk in cut mode that runs past its unit's end
+       takes a late header. Ended,
        overrun, failed, idle and bad chunks queue their header with their
        first segment as before.
      - formal job ``planner`` (egress header contract), ``top-*-cts_errors``
@@ -384,8 +387,8 @@ exist yet says so.
        predecessor's sideband, and a cut stage that waits for a header that
        never comes would hang.
      - data corruption or hang
-     - The count queues its header only when it is nonzero, and frees the
-       cut stage either way.
+     - A header is queued only when its count is nonzero, and the count
+       frees the cut stage either way.
      - ``eg_hdr_nonzero`` of the egress header contract (formal job
        ``planner`` and every top-level test), ``top-*-cts_units``
    * - DR31
