@@ -309,8 +309,8 @@ Test plan
        case and number of blocks checked
    * - latency of a chunk right behind a short chunk of a unit with a tail
      - ``latency_after_short``
-     - in both directions, a chunk of 16, 32, 48 or 64 bytes inside a
-       520-byte unit, or one of 500 bytes into the next unit, then at once
+     - in both directions, a chunk of 8, 16, 24, 32, 48 or 64 bytes inside
+       a 520-byte unit, or one of 500 bytes into the next unit, then at once
        on the same port a 64-byte chunk of an I/O in 4 KiB units, both
        I/Os started earlier and idle for 300 cycles, worst figure per case
        and number of blocks checked

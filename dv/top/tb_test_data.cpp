@@ -853,7 +853,8 @@ void latency_after_short(Env& env) {
   const uint32_t warm = 32;
   const uint32_t long_chunk = 64;
 
-  // Chunk of the 520-byte I/O from byte 32 and the blocks held to the limit, by build. The
+  // Chunk of the 520-byte I/O from byte 32 and the blocks held to the limit, by build. An 8-byte
+  // chunk completes no block, so its egress count is zero and it has no egress header. The
   // 500-byte chunk carries the stealing pair, and the 4096-byte chunk behind it enters before the
   // pair has left, so none of its blocks is held. The large build also leaves out C_30, which
   // shares its egress beat with C_31.
@@ -864,7 +865,8 @@ void latency_after_short(Env& env) {
     uint32_t long_blocks;
   };
   const Shape shapes[] = {
-      {16, 1, 1, 4}, {32, 2, 2, 4}, {48, 3, 3, 4}, {64, 4, 4, 4}, {500, 29, 28, 0},
+      {8, 0, 0, 4},  {16, 1, 1, 4}, {24, 1, 1, 4},   {32, 2, 2, 4},
+      {48, 3, 3, 4}, {64, 4, 4, 4}, {500, 29, 28, 0},
   };
 
   std::vector<Figure> figures;

@@ -149,7 +149,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | throughput, 4 KiB I/Os of one 4 KiB unit, 512-byte chunks, 64 contexts | 95% (large) | | enc 100.00%, dec 99.65% | `make test` (`top-large-throughput_large_4k`) |
 | throughput, I/Os of one 512-byte unit, 64 contexts, both directions busy | none (below the targets, which assume 4 KiB I/Os) | enc 88.55%, dec 87.55% | enc 74.04%, dec 69.02% | `make test` (`top-*-throughput_short_io`) |
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.00%, dec 49.22% | enc 33.17%, dec 32.77% | `make test` (`top-*-cts_throughput`) |
-| latency, last ingress beat to egress beat, tweak ready, for every block that `doc/interface.rst` holds to it | at most 40 cycles | 40 in `latency`, `latency_units` (520-, 100- and 4104-byte units, chunks inside a unit and into the next) `latency_shared` (a chunk beside a new unit of the other direction or of its own) and `latency_after_short` (a chunk right behind a chunk of 16 to 64 bytes of a 520-byte unit) | the same as the small build | `make test` (`top-*-latency`, `top-*-latency_units`, `top-*-latency_shared`, `top-*-latency_after_short`) |
+| latency, last ingress beat to egress beat, tweak ready, for every block that `doc/interface.rst` holds to it | at most 40 cycles | 40 in `latency`, `latency_units` (520-, 100- and 4104-byte units, chunks inside a unit and into the next), `latency_shared` (a chunk beside a new unit of the other direction or of its own) and `latency_after_short` (a chunk right behind a chunk of 8 to 64 bytes inside a 520-byte unit) | the same as the small build | `make test` (`top-*-latency`, `top-*-latency_units`, `top-*-latency_shared`, `top-*-latency_after_short`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth`, on the RTL of release 1.0 |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
