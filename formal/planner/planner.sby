@@ -12,7 +12,10 @@ control: mode bmc
 control: depth 12
 control: skip 7
 control: expect fail
-timeout 900
+# Frame 8 of the bmc task alone takes about 15 minutes
+bmc: timeout 2700
+cover: timeout 900
+control: timeout 900
 
 [engines]
 bmc: abc bmc3

@@ -234,7 +234,7 @@ module sj_seg_contract
   assign chunk_ctx = head.ctx;
   assign chunk_eg_bytes = eg_sum_q + seg_eg;
   assign chunk_io_end = first ? over || (live && IoBytesW'(rem) == place.left) : io_end_q;
-  assign chunk_hdr_late = first ? cut && place.steal : hdr_late_q;
+  assign chunk_hdr_late = first ? cut && place.steal && !in_unit : hdr_late_q;
   assign chunks_open = count_q;
 
   // Chunk order, context and byte counts

@@ -73,8 +73,8 @@ module sj_planner
     seg_t seg;
   } seg_entry_t;
 
-  // Egress header queue entry. late marks the header of a stealing chunk,
-  // queued after the chunk's first segment.
+  // Egress header queue entry. late marks the header of a stealing chunk that
+  // runs past its unit's end, queued after the chunk's first segment.
   typedef struct packed {
     logic    late;
     eg_hdr_t hdr;
@@ -218,7 +218,7 @@ module sj_planner
   logic count_busy;
   logic count_take;
 
-  assign cut_free = (!cut_valid_q || (cut_done && !late_hdr)) && (!count_busy || count_take);
+  assign cut_free = (!cut_valid_q || cut_done) && (!count_busy || count_take);
   // Skip one load while an intake write waits behind a write-back, so the
   // next cycle leaves the write port to intake.
   assign cut_load = cut_free && !(intake_plan_wr_valid && wb_fire) &&
@@ -331,6 +331,7 @@ module sj_planner
   logic past_held;
   logic held_here;
   logic split_now;
+  logic pieces_two;
   logic idle_like;
   logic seg_last;
   logic needs_wb;
@@ -370,6 +371,7 @@ module sj_planner
       .past_held  (past_held),
       .held_here  (held_here),
       .split_now  (split_now),
+      .pieces_two (pieces_two),
       .open_plus  (open_plus),
       .seg        (seg),
       .needs_wb   (needs_wb),
@@ -392,19 +394,16 @@ module sj_planner
 
   // Count of a stealing chunk inside its unit. It ends at its last whole
   // block less a block held for the tail, or takes every byte and a block
-  // held earlier when it ends the unit.
+  // held earlier when it ends the unit. The count is nonzero when the chunk
+  // ends the unit or completes a block past the held one, which the segment
+  // logic already knows without waiting for open_plus, so push_ready does not
+  // wait for the subtraction.
   logic [ChunkBytesW-1:0] unit_count;
   logic unit_count_nonzero;
 
-  always_comb begin
-    if (exact) begin
-      unit_count = open_plus + (past_held ? ChunkBytesW'(16) : '0);
-      unit_count_nonzero = open_plus != '0 || past_held;
-    end else begin
-      unit_count = {open_plus[ChunkBytesW-1:4], 4'b0000} - (held_here ? ChunkBytesW'(16) : '0);
-      unit_count_nonzero = open_plus[ChunkBytesW-1:4] != (ChunkBytesW - 4)'(held_here);
-    end
-  end
+  assign unit_count = exact ? open_plus + (past_held ? ChunkBytesW'(16) : '0) :
+      {open_plus[ChunkBytesW-1:4], 4'b0000} - (held_here ? ChunkBytesW'(16) : '0);
+  assign unit_count_nonzero = exact || (held_here ? pieces_two : reach);
 
   always_comb begin
     if (idle_like) begin
@@ -423,8 +422,7 @@ module sj_planner
   // The count is nonzero when the chunk ends its I/O or completes a block.
   // In the first cycle rem_cut_q is the chunk's byte count, so reach tells
   // the second without waiting for open_plus. A stealing chunk's segments
-  // take out_last from their own place and never read eg_nonzero, and a late
-  // header is queued only when its count is nonzero.
+  // take out_last from their own place and never read eg_nonzero.
   always_comb begin
     if (idle_like) begin
       hdr_due = bytes_cut_q != '0;
@@ -495,7 +493,7 @@ module sj_planner
       .count_take  (count_take)
   );
 
-  // A chunk with a zero count gets no header
+  // A late header is queued only when its count is nonzero
   assign late_push  = count_valid && count_bytes != '0;
   assign count_take = count_valid && (count_bytes == '0 || eg_in_ready);
 

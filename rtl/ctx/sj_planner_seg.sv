@@ -30,6 +30,7 @@ module sj_planner_seg
     output logic                   past_held,
     output logic                   held_here,
     output logic                   split_now,
+    output logic                   pieces_two,
     output logic [ChunkBytesW-1:0] open_plus,
 
     // Segment and records
@@ -89,7 +90,6 @@ module sj_planner_seg
   logic small_unit;
   logic spill_block;
   logic next_bare;
-  logic pieces_two;
   logic fold_plain;
 
   assign steal = rec_cut_q.steal;

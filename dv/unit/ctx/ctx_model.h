@@ -526,7 +526,7 @@ class Model {
       }
     }
 
-    segs.front().eg_late = true;
+    segs.front().eg_late = segs.size() > 1;
     push_chunk(dir, ctx, io, eg_bytes, ends, segs);
     io.pos = unsigned(q);
   }
