@@ -252,9 +252,9 @@ the tasks that are not default come from earlier runs.
      - ``abc bmc3``, and ``smtbmc yices`` for the cover and control
      - pass, bounded at 9 cycles from reset. The cover takes the tail of a
        stealing I/O, in a chunk of its own after another I/O's chunk, at
-       step 10, and the control copy fails at step 7.
-     - 3 min 16 s, the three tasks one after another beside two top-level
-       builds (not a CI run)
+       step 9, and the control copy fails at step 7.
+     - 20 min, almost all of it the bmc task's frame 8, beside layouts,
+       synthesis and top-level tests (not a CI run)
    * - ``repack``
      - ``sj_repack``, one lane, ``NumCtx`` 4, short package, segment and
        window contracts assumed
@@ -400,8 +400,8 @@ that no proof discharges or a link that is proved only for a bounded time:
   and egress header contracts are proved only for those first cycles, and
   beyond them they are checked as assertions in the top-level tests alone.
   No solver finished the next step in 5 to 14 minutes. At the planner two
-  interleaved I/Os with a stealing tail need 11 cycles, since the cover
-  takes that tail's segment at step 10. Each further frame costs about ten
+  interleaved I/Os with a stealing tail need 10 cycles, since the cover
+  takes that tail's segment at step 9. Each further frame costs about ten
   times the one before, also with two contexts, narrowed values and ready
   inputs held high, so narrowing the harness does not close that gap. The
   planner's induction lacks an invariant that ties every queued segment to
@@ -1138,11 +1138,12 @@ any other I/O the contract takes the failed state from its next segment.
      - every chunk whose egress count is nonzero has one header, in chunk
        order, with the chunk's context, the count and ``io_end``. It is
        taken no later than the chunk's first segment, except for a chunk
-       of a stealing I/O that lies within its I/O and is not ``bad``, whose
-       header may come later. The count is the sum over the chunk's
-       segments of the bytes its pieces bring to egress: every full piece,
-       the short piece on ``flush``, less a held block, plus 16 for the
-       recombined block with a tail. ``io_end`` is set when the chunk ends
+       of a stealing I/O that lies within its I/O, is not ``bad`` and runs
+       past the end of the unit it starts in, whose header may come later.
+       The count is the sum over the chunk's segments of the bytes its
+       pieces bring to egress: every full piece, the short piece on
+       ``flush``, less a held block, plus 16 for the recombined block with
+       a tail. ``io_end`` is set when the chunk ends
        or overruns its I/O.
    * - ``eg_hdr_late_offered``
      - once a chunk's header has been owed for 10 cycles since the chunk's
@@ -1198,24 +1199,25 @@ Results
 ~~~~~~~
 
 The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
-from reset (steps 0 to 8) with ``abc bmc3``. It took 3 min 2 s, 2 min 53 s
-of them in frame 8, one task at a time beside two top-level builds. Step 8
-is the first step in which a ``tq_pop`` segment can leave, so the bound
-includes the second unit of an I/O, a held block and a late egress header,
-but no tail. ``cover`` reaches, within 14 steps, a chunk with two units
-(step 6), a header with ``io_end`` (step 6), a held block, an overrun cut
-after a held block and a late header taken after its chunk's first segment
-(``late_hdr``, all step 7), a ``tq_pop`` segment (step 8) and the hard
-case. There a chunk's segment holds a block, then a chunk of another
-context's I/O passes, and then the first context's next chunk brings
-nothing but the tail. The tail's segment is taken at step 10
-(``tail_leaves``), and ``tail_after_other`` sees it a step later.
-``control`` runs on a copy of ``sj_planner_seg`` whose segments never carry
-``hold``, checks steps 7 to 11 only, and fails ``seg_hold`` at step 7 as
-expected. The cover took 10 s and the control 4 s.
+from reset (steps 0 to 8) with ``abc bmc3``. It took 19 min 50 s, all but
+21 s of them in frame 8, beside layouts, synthesis and top-level tests, so
+the task has a 2,700 s limit instead of the job's 900 s. Step 8 is the
+first step in which a ``tq_pop`` segment can leave, so the bound includes
+the second unit of an I/O, a held block and a late egress header, but no
+tail. ``cover`` reaches, within 14 steps, a chunk with two units (step 6),
+a header with ``io_end`` (step 6), a held block and an overrun cut after a
+held block (step 7), a ``tq_pop`` segment and a late header taken after its
+chunk's first segment (``late_hdr``, both step 8) and the hard case. There a
+chunk's segment holds a block, then a chunk of another context's I/O
+passes, and then the first context's next chunk brings nothing but the
+tail. The tail's segment is taken at step 9 (``tail_leaves``), and
+``tail_after_other`` sees it a step later. ``control`` runs on a copy of
+``sj_planner_seg`` whose segments never carry ``hold``, checks steps 7 to 11
+only, and fails ``seg_hold`` at step 7 as expected. The cover took 9 s and
+the control a few seconds.
 
 Two interleaved I/Os with a stealing tail therefore reach the segment port
-at step 10 at the earliest, and a bounded proof that includes them needs 11
+at step 9 at the earliest, and a bounded proof that includes them needs 10
 cycles from reset. The proof has 9, so it does not meet the release target
 in its bounded form.
 
@@ -1273,8 +1275,8 @@ at 11 s, and plain header port rules in place of
 had given up on 19 properties in frame 7 when we stopped it after 2
 minutes. Even the narrowest set-up, which no longer checks
 backpressure, bad chunks or more than one unit size, would need hours for
-step 12 at this rate. On the present planner the tail comes at step 10, and
-the 2 missing steps are still out of reach for BMC at this rate.
+step 12 at this rate. On the present planner the tail comes at step 9, and
+the missing step is still out of reach for BMC at this rate.
 
 The SMT solvers stall at the same step. In earlier runs of the job
 ``smtbmc yices`` checked steps 0 to 7 in a few seconds, while in step 8
@@ -1353,7 +1355,7 @@ Not covered
 - a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
   only the top-level ``scopes`` test reaches
 - anything past 9 cycles from reset in the proof, which includes every
-  tail, and so two interleaved I/Os with a stealing tail (11 cycles)
+  tail, and so two interleaved I/Os with a stealing tail (10 cycles)
 
 Sequencer
 ---------

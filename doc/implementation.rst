@@ -726,25 +726,25 @@ present RTL.
      - 0
      - pass (i)
    * - ``sj_ingress@large``
-     - 24,037 and 9 macros
-     - 5,152
-     - 94.3
-     - 74.7
-     - 274.9
-     - 16.3
+     - 23,077 and 9 macros
+     - 5,109
+     - 80.3
+     - 53.9
+     - 236.4
+     - 17.6
      - 0
      - 0
-     - pass (b)
+     - pass (i)
    * - ``sj_xts_seq:dec@small``
-     - 37,613 and 3 macros
-     - 6,071
-     - 119.8
-     - 74.8
-     - 519.2
-     - 6.4
+     - 36,775 and 3 macros
+     - 5,983
+     - 121.2
+     - 73.9
+     - 540.4
+     - 17.4
      - 0
      - 0
-     - pass (c)
+     - pass (i)
    * - ``sj_xts_seq:enc@small``
      - 36,040 and 3 macros
      - 5,910
