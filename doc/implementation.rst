@@ -136,10 +136,11 @@ module (its own cells, without the modules kept below it), and
 ``timing.txt`` gives the worst setup path into each of them, both overall
 and from a flop or macro.
 
-Both builds of the RTL of release 1.0, before the two latency mends
-(design review DR25 and DR26), meet 1739 ps with every path, port paths included, and leave no memory over 4,096 bits. The two runs went one after
-the other in one ``make synth`` (82 minutes, Yosys at most 2.2 GB), with
-layouts and other jobs running beside them.
+Both builds of the present RTL meet 1739 ps with every path, port paths
+included, and leave no memory over 4,096 bits. The two builds ran side by
+side, each in a ``make synth`` of its own (``BUILDS=small`` and
+``BUILDS=large``), with layouts and other jobs running beside them. Yosys
+took at most 2.3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -154,23 +155,23 @@ layouts and other jobs running beside them.
      - Macros
      - Yosys run time
    * - small
-     - +222
-     - ``dec_in_tuser_bytes`` into the decrypt ingress, 13 levels
-     - +482 (tweak generator flop into round 1 of the encrypt lane, 25 levels)
+     - +270
+     - ``enc_in_tuser_bytes`` into the encrypt ingress, 12 levels
+     - +483 (tweak generator flop into the encrypt lane, 25 levels)
      - 0
-     - 528,336
-     - 82,877
+     - 529,659
+     - 83,024
      - 51
-     - 40 min
+     - 20 min
    * - large
-     - +188
-     - ``enc_in_tuser_bytes`` into the encrypt ingress, 14 levels
-     - +322 (key manager flop to a key RAM's write address, 11 levels)
+     - +284
+     - ``dec_in_tuser_bytes`` into the decrypt ingress, 13 levels
+     - +334 (key manager flop to a key RAM's write address, 12 levels)
      - 0
-     - 1,148,153
-     - 175,957
+     - 1,149,537
+     - 176,031
      - 97
-     - 51 min
+     - 46 min
 
 The small run's netlist is the one of the netlist test below. The next
 table gives each kept instance of the same runs with its own cells (without
@@ -208,8 +209,8 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +442
      - +442
      - 130,808
-     - +482
-     - +482
+     - +483
+     - +483
    * - ``g_dir[0].g_lane[1].u_lane``
      - 126,099
      - +431
@@ -232,61 +233,61 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +525
      - +525
    * - ``g_dir[1].u_seq``
-     - 54,281 and 6 macros
-     - +648
-     - +648
-     - 29,353 and 3 macros
-     - +858
-     - +858
+     - 54,134 and 6 macros
+     - +675
+     - +675
+     - 29,516 and 3 macros
+     - +850
+     - +850
    * - ``g_dir[0].u_seq``
-     - 53,372 and 6 macros
+     - 54,058 and 6 macros
      - +667
      - +667
-     - 29,160 and 3 macros
-     - +794
-     - +794
+     - 28,632 and 3 macros
+     - +849
+     - +849
    * - ``u_keymgr``
-     - 42,938
-     - +427
-     - +427
+     - 42,514
+     - +444
+     - +444
      - 6,384
      - +714
      - +650
    * - ``u_tweak_gen``
      - 36,040 and 3 macros
-     - +1084
-     - +1084
-     - 36,574 and 3 macros
-     - +971
-     - +971
+     - +1090
+     - +1090
+     - 36,239 and 3 macros
+     - +1043
+     - +1043
    * - ``u_regs``
      - 31,883
      - +1054
      - +453
      - 11,938
-     - +1115
+     - +1127
      - +557
    * - ``u_ctx``
-     - 29,750 and 16 macros
-     - +511
-     - +511
-     - 25,434 and 8 macros
-     - +579
-     - +579
+     - 30,935 and 16 macros
+     - +515
+     - +515
+     - 27,029 and 8 macros
+     - +514
+     - +514
    * - ``g_dir[1].u_ingress``
-     - 19,016 and 9 macros
-     - +774
-     - +331
-     - 11,500 and 5 macros
-     - +798
-     - +222
+     - 19,332 and 9 macros
+     - +831
+     - +284
+     - 11,523 and 5 macros
+     - +854
+     - +303
    * - ``g_dir[0].u_ingress``
-     - 18,196 and 9 macros
-     - +674
-     - +188
-     - 11,524 and 5 macros
-     - +834
-     - +237
+     - 18,867 and 9 macros
+     - +799
+     - +302
+     - 11,480 and 5 macros
+     - +831
+     - +270
    * - ``u_keymgr.u_unwrap``
      - 17,202
      - +624
@@ -303,87 +304,87 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - +1136
    * - ``g_dir[1].u_egress.u_buf``
      - 11,484 and 6 macros
-     - +756
-     - +756
+     - +814
+     - +814
      - 3,313 and 3 macros
-     - +1034
-     - +1034
+     - +1031
+     - +1031
    * - ``g_dir[0].u_egress.u_buf``
      - 11,484 and 6 macros
-     - +756
-     - +756
+     - +814
+     - +814
      - 3,313 and 3 macros
-     - +1034
-     - +1034
+     - +1031
+     - +1031
    * - ``u_keymgr.u_port_twk``
      - 10,611 and 8 macros
-     - +322
-     - +322
+     - +334
+     - +334
      - 1,679 and 4 macros
      - +810
      - +810
    * - ``u_keymgr.u_port_enc``
      - 10,611 and 8 macros
-     - +322
-     - +322
+     - +334
+     - +334
      - 1,679 and 4 macros
      - +810
      - +810
    * - ``u_keymgr.u_port_dec``
      - 10,611 and 8 macros
-     - +322
-     - +322
+     - +334
+     - +334
      - 1,679 and 4 macros
      - +810
      - +810
    * - ``u_ctx.u_intake``
-     - 8,742
-     - +612
-     - +499
-     - 5,616
-     - +629
-     - +571
+     - 8,729
+     - +560
+     - +497
+     - 5,737
+     - +611
+     - +537
    * - ``g_dir[1].u_egress.u_pack``
-     - 7,816
-     - +830
-     - +830
-     - 2,960
-     - +1121
-     - +1121
+     - 7,351
+     - +820
+     - +820
+     - 3,141
+     - +1147
+     - +1147
    * - ``g_dir[0].u_egress.u_pack``
-     - 7,816
-     - +830
-     - +830
-     - 2,960
-     - +1121
-     - +1121
+     - 7,351
+     - +820
+     - +820
+     - 3,141
+     - +1147
+     - +1147
    * - ``g_dir[0].u_cts``
-     - 6,143 and 6 macros
-     - +911
-     - +911
-     - 4,200 and 3 macros
-     - +1061
-     - +1061
+     - 6,035 and 6 macros
+     - +931
+     - +931
+     - 4,419 and 3 macros
+     - +1111
+     - +1111
    * - ``g_dir[1].u_cts``
-     - 6,089 and 6 macros
-     - +967
-     - +967
-     - 4,378 and 3 macros
-     - +1157
-     - +1157
+     - 6,237 and 6 macros
+     - +943
+     - +943
+     - 4,125 and 3 macros
+     - +1126
+     - +1126
    * - ``g_dir[1].u_egress``
      - 4,836
-     - +879
+     - +862
      - +585
      - 3,392
-     - +1008
+     - +960
      - +562
    * - ``g_dir[0].u_egress``
      - 4,825
-     - +879
+     - +862
      - +585
      - 3,406
-     - +1008
+     - +960
      - +562
    * - ``g_dir[1].u_egress.u_merge``
      - 345
@@ -401,11 +402,11 @@ the encrypt direction and ``g_dir[1]`` the decrypt direction.
      - n/a
    * - ``sj_top``
      - 7
-     - +576
-     - +576
+     - +579
+     - +579
      - 886
-     - +582
-     - +582
+     - +579
+     - +579
 
 The paths that failed in an early run of the whole design, and their fixes
 in the RTL:
@@ -1212,14 +1213,15 @@ or of the expected plaintext, which was tried on the RTL.
 
 The testbench takes the build's parameters, and ``GATE_BUILD=large`` runs
 the large build (two lanes, 256-bit beats, so each 32-byte chunk is one
-beat). The test passed on the RTL and on the netlists of the ``make synth``
-run above, in the same number of cycles on each: ``PASS sj_top_gate (1407
-checks, 1151 cycles)`` on the small build (528,336 cells and 51 macros) and
-``PASS sj_top_gate (1681 checks, 1373 cycles)`` on the large build
-(1,148,153 cells and 97 macros). The small run of ``make gate`` took 8
-minutes. The large one took 13.5 minutes and at most 11.8 GB (the Icarus
-compile took 2 minutes, the netlist simulation 8), with a layout running
-beside it. The table gives the figures of an earlier small run on an older
+beat). On the present RTL the test passed on the RTL and on the small
+netlist of the ``make synth`` run above, in the same number of cycles on
+each: ``PASS sj_top_gate (1411 checks, 1155 cycles)`` (529,659 cells and 51
+macros). That run of ``make gate`` took 4.6 minutes and at most 5.4 GB. The
+large netlist of the present RTL was not run, for want of memory beside the
+layouts. On the RTL of release 1.0 the large netlist passed with ``PASS
+sj_top_gate (1681 checks, 1373 cycles)`` (1,148,153 cells and 97 macros), in
+13.5 minutes and at most 11.8 GB (the Icarus compile took 2 minutes, the
+netlist simulation 8), with a layout running beside it. The table gives the figures of an earlier small run on an older
 netlist, which show where the time and memory go.
 
 .. list-table::

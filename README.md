@@ -137,9 +137,11 @@ The known issues list them.
 
 ## Measured results
 
-The test, coverage, mutant, formal and `.ci/run` figures come from the
-present RTL. Synthesis and the netlist test ran on the RTL of release 1.0
-(commit 03f475d), and the layout row says which entries ran on which RTL.
+The test, coverage, mutant, formal, synthesis and `.ci/run` figures come
+from the present RTL (commit b959a91 and later, which change no RTL). The
+small netlist test ran on the present RTL and the large one on the RTL of
+release 1.0 (commit 03f475d), and the layout row says which entries ran on
+which RTL.
 The large build's key-clearing scan was run by hand on commit 8bcbd15,
 whose RTL differs from release 1.0 only in intake's descriptor copy.
 
@@ -151,14 +153,14 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | throughput, 520-byte units (a tail in every unit), both directions busy | none | enc 49.00%, dec 49.22% | enc 33.17%, dec 32.77% | `make test` (`top-*-cts_throughput`) |
 | latency, last ingress beat to egress beat, tweak ready, for every block that `doc/interface.rst` holds to it | at most 40 cycles | 40 in `latency`, `latency_units` (520-, 100- and 4104-byte units, chunks inside a unit and into the next), `latency_shared` (a chunk beside a new unit of the other direction or of its own) and `latency_after_short` (a chunk right behind a chunk of 8 to 64 bytes inside a 520-byte unit) | the same as the small build | `make test` (`top-*-latency`, `top-*-latency_units`, `top-*-latency_shared`, `top-*-latency_after_short`) |
 | zeroize acknowledged under full traffic on the zeroized slot | at most 96 cycles | 41 | 41 | `make test` (`top-*-zeroize_in_flight`) |
-| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +222 ps, TNS 0, 528,336 cells, 82,877 um2, 51 macros | +188 ps, TNS 0, 1,148,153 cells, 175,957 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth`, on the RTL of release 1.0 |
+| synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +270 ps, TNS 0, 529,659 cells, 83,024 um2, 51 macros | +284 ps, TNS 0, 1,149,537 cells, 176,031 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` (`BUILDS=small`, `BUILDS=large`) |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
 | line and branch coverage of `rtl/` | 90% | 673 of 676 lines (99.6%), 938 of 938 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 10), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,407 checks, 1,151 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same run, 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build), on the RTL of release 1.0 |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | not run on the present RTL. On the RTL of release 1.0: pass (1,681 checks, 1,373 cycles), 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing twice (21 and 27 overflowed edges, see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 55.1 minutes (3,304 s) on commit 59eec9e with `taskset -c 0-4`, beside a layout and other test jobs, formal included (35 minutes of it, 13 for `egress`). Later commits change documents only. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
