@@ -186,8 +186,9 @@ costs its direction about one cipher latency of idle slots.
   `sj_egress` and `sj_regs` on earlier commits, on all of which their
   sources and flow settings are the same as now. `doc/implementation.rst`
   lists every run with its figures.
-- `make synth` and `make gate` have not been run on the present RTL, and
-  `make equiv`'s check of the sequencer against its one-module form
+- The large netlist has not been through `make gate` on the present RTL,
+  because its 11.8 GB did not fit beside the layouts. `make equiv`'s check
+  of the sequencer against its one-module form
   (`SEQ_BASE`) no longer applies, because the sequencer gained the bubble
   input and the small encrypt direction plans around it. `make equiv` is
   outside CI.
