@@ -92,6 +92,19 @@ SJ_DENSITY_sj_ctx_large = 0.55
 export CORE_UTILIZATION ?= $(or $(SJ_UTILIZATION_$(SJ_UNIT)_$(SJ_BUILD)),45)
 export PLACE_DENSITY ?= $(or $(SJ_DENSITY_$(SJ_UNIT)_$(SJ_BUILD)),0.60)
 
+# Global routing capacity. The small tweak generator's three request ports
+# enter at its top left corner, and their hold buffer chains (about 4,000 of
+# 10,700), the request skids and the job lines crowd it, so global routing
+# overflowed there on 21 edges, mostly of M3 and M4, by one or two tracks at
+# the platform's 25% adjustment. At 20% a trial global route of the same
+# clock tree netlist had no overflow. The rest of the die uses under a fifth
+# of its tracks.
+SJ_LAYER_ADJUSTMENT_sj_tweak_gen_small = 0.20
+ifneq ($(SJ_LAYER_ADJUSTMENT_$(SJ_UNIT)_$(SJ_BUILD)),)
+export ROUTING_LAYER_ADJUSTMENT = $(SJ_LAYER_ADJUSTMENT_$(SJ_UNIT)_$(SJ_BUILD))
+export FASTROUTE_TCL = $(SJ_ROOT)/syn/fastroute.tcl
+endif
+
 # Detailed placement may move a cell up to 100 um, because the resizer's
 # port buffers of sj_ctx can land under the macro halos, where 500 sites
 # is too short a reach to find a free site.
