@@ -757,15 +757,15 @@ present RTL.
      - 0
      - pass (i)
    * - ``sj_tweak_gen@small``
-     - 46,248 and 3 macros
-     - 6,880
-     - 73.7
-     - 50.9
-     - 394.7
-     - 14.5
+     - 46,856 and 3 macros
+     - 6,957
+     - 70.1
+     - 43.9
+     - 412.0
+     - -4.0
      - 0
      - 0
-     - pass (d)
+     - fail (i)
    * - ``sj_ctx@small``
      - 34,631 and 8 macros
      - 6,398
@@ -1042,20 +1042,42 @@ placer's default search of 500 sites. ``syn/config.mk`` now lets the
 placer search 100 um for a free site.
 
 (i) The two latency mends changed the small write port, the small
-sequencer and the small tweak generator (design review DR26). On the
-present RTL the small ``sj_ingress`` passed sign-off at its first run, with
-the figures in the table, on two cores. The encrypt ``sj_xts_seq`` passed at its first run too, on three cores,
-with only
-0.8 ps of hold at BC, which the next change of its logic should give a
-larger margin. Both netlists pass the gate-level reset check, which now
-holds the bubble request known, because it comes from a reset flop of the
-tweak generator. The small ``sj_tweak_gen`` stopped in global routing at 45%
-utilization with 21 overflowed edges, mostly on M3 and M4, after 8 minutes
-of global routing on three cores. Its clock tree step had inserted 12,777
-hold buffers, against 10,666 on the RTL of release 1.0 (note (d)). A second
-run at 35% and 0.55 stopped in global routing too, with 27 overflowed edges,
-so density alone does not clear it, and the unit keeps the default 45%. Fewer hold buffers on the new inputs
-that go straight into flops is the next thing to try.
+sequencer and the small tweak generator (design review DR26), and the
+planner of the context unit in both builds (DR25, DR27). On the present RTL
+the small ``sj_ingress`` passed sign-off at its first run, on two cores. The
+encrypt ``sj_xts_seq`` passed at its first run too, on three cores, with
+only 0.8 ps of hold at BC, which the next change of its logic should give a
+larger margin. The decrypt ``sj_xts_seq`` and the large ``sj_ingress``,
+which only gained an unused bubble port, passed at their first runs: the
+decrypt sequencer with 6,992 hold buffers and a detailed route of 44
+minutes on three cores that peaked at 11.2 GB, and the large ingress unit
+with 4,063 hold buffers and a detailed route of 59 minutes on two cores that
+peaked at 7.3 GB. All four netlists pass the gate-level reset check, which
+now holds the bubble request known, because it comes from a reset flop of
+the tweak generator.
+
+The small ``sj_tweak_gen`` first stopped twice in global routing (21
+overflowed edges at 45% utilization, 27 at 35% and a density of 0.55),
+because its request ports crowd one corner of the die. A later run to
+global routing gave 10,675 hold buffers from the clock tree step, about as
+many as on the RTL of release 1.0 (note (d)). Every one sits on an input
+that goes straight into flops (the request ports 3,988, K_T 3,011, the
+jump tweak and tag 1,781, the lane block 1,389), and none on the bubble
+delay line or the wait line. All 21 overflowed edges lay in a 13 um square
+at the top left corner, where the request ports enter and about 4,000 hold
+buffers, the request skids and most of the job line are placed. The unit
+therefore gets a routing layer adjustment of 20% instead of the platform's
+25% (``syn/fastroute.tcl``), and global routing then has no overflow. In
+the third run the detailed route took 113 minutes on two cores, peaked at
+13.0 GB and ended with no violations, but hold at BC is 4.0 ps short on
+the result RAM's write data, where routing took about 19 ps of the 15 ps
+margin. The unit does not pass sign-off on the present RTL. A larger hold
+margin is the next thing to try. The netlist passes the gate-level reset
+check.
+
+Both builds of ``sj_ctx`` were not laid out on the present RTL. A run of
+the small unit was stopped before its detailed route, which did not fit in
+memory beside the tweak generator's.
 
 Gate-level reset check
 ----------------------
@@ -1215,13 +1237,11 @@ The testbench takes the build's parameters, and ``GATE_BUILD=large`` runs
 the large build (two lanes, 256-bit beats, so each 32-byte chunk is one
 beat). On the present RTL the test passed on the RTL and on the small
 netlist of the ``make synth`` run above, in the same number of cycles on
-each: ``PASS sj_top_gate (1411 checks, 1155 cycles)`` (529,659 cells and 51
-macros). That run of ``make gate`` took 4.6 minutes and at most 5.4 GB. The
-large netlist of the present RTL was not run, for want of memory beside the
-layouts. On the RTL of release 1.0 the large netlist passed with ``PASS
-sj_top_gate (1681 checks, 1373 cycles)`` (1,148,153 cells and 97 macros), in
-13.5 minutes and at most 11.8 GB (the Icarus compile took 2 minutes, the
-netlist simulation 8), with a layout running beside it. The table gives the figures of an earlier small run on an older
+each: ``PASS sj_top_gate (1411 checks, 1155 cycles)`` on the small build
+(529,659 cells and 51 macros) and ``PASS sj_top_gate (1681 checks, 1373
+cycles)`` on the large build (1,149,537 cells and 97 macros). The small run
+of ``make gate`` took 4.6 minutes and at most 5.4 GB, the large one 12.2
+minutes and at most 11.9 GB, with layouts or CI running beside them. The table gives the figures of an earlier small run on an older
 netlist, which show where the time and memory go.
 
 .. list-table::

@@ -109,7 +109,7 @@ with any data, or by a reset.
 Release 1.0 is commit 3d7047d. Its runs were made on the RTL of commit
 03f475d and are kept in `doc/implementation.rst`. The present RTL is not a
 release. It differs from release 1.0 in two mends of the 40-cycle latency,
-and its layouts, synthesis and netlist test are not complete:
+and its layouts are not complete:
 
 - A chunk of an I/O whose unit size is not a multiple of 16 sends its
   first segment at once. When it ends inside its unit its egress header goes
@@ -120,14 +120,13 @@ and its layouts, synthesis and netlist test are not complete:
   that the write port has kept free with a one-cycle bubble (`sj_tweak_gen`,
   `sj_ingress`, `sj_xts_seq`, design review DR26).
 
-Every stage of `make ci` passes on the present RTL (see the measured results
-for the runs). The small `sj_ingress` and the encrypt direction of the small
-`sj_xts_seq` were laid out again and pass sign-off. The small `sj_tweak_gen`
-was laid out twice and its global route overflowed both times. Both builds
-of `sj_ctx` (new planner logic), the decrypt direction of the small
-`sj_xts_seq` and the large `sj_ingress` (an unused port each) have not been
-laid out on this RTL, and `make synth` and `make gate` have not been run on
-it.
+Every stage of `make ci` passes on the present RTL, both builds meet 575
+MHz in `make synth`, and both netlists pass `make gate` (see the
+measured results for the runs). Of the seven layout entries the mends
+changed, both builds of `sj_ingress` and both directions of the small
+`sj_xts_seq` pass sign-off on this RTL. The small `sj_tweak_gen` routes now
+but misses hold at the fast corner by 4.0 ps. Both builds of `sj_ctx` (new
+planner logic) have not been laid out on this RTL.
 
 Formal verification stands as in release 1.0, with the egress and planner
 proofs extended to headers that follow their chunk's first segment. The
@@ -138,10 +137,9 @@ The known issues list them.
 ## Measured results
 
 The test, coverage, mutant, formal, synthesis and `.ci/run` figures come
-from the present RTL (commit b959a91 and later, which change no RTL). The
-small netlist test ran on the present RTL and the large one on the RTL of
-release 1.0 (commit 03f475d), and the layout row says which entries ran on
-which RTL.
+from the present RTL (commit b959a91 and later, which change no RTL), as
+does the netlist test, and the layout row says which entries ran on which
+RTL.
 The large build's key-clearing scan was run by hand on commit 8bcbd15,
 whose RTL differs from release 1.0 only in intake's descriptor copy.
 
@@ -156,13 +154,13 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | synthesis at 1739 ps, slow corner, every path including ports | worst slack 0 ps or better | +270 ps, TNS 0, 529,659 cells, 83,024 um2, 51 macros | +284 ps, TNS 0, 1,149,537 cells, 176,031 um2, 97 macros | `syn/synth.tcl` and `syn/sta.tcl` of `make synth` (`BUILDS=small`, `BUILDS=large`) |
 | words of a zeroized slot's keys or round keys left in any signal | none | 0 | 0 (5,989 checks, run by hand, not in `make test`) | `make test` (`top-small_public-key_clear`), and `+test=key_clear` on `build/top_large_public/Vtb` |
 | mutants killed | 30 drawn, at most 2 waived | 34 of 34 rows killed, none waived (30 drawn across the units, 3 drawn from `sj_cts`, 1 placed by hand that drops the clear of the key RAM outputs) | | `make mutants` |
-| line and branch coverage of `rtl/` | 90% | 673 of 676 lines (99.6%), 938 of 938 branches, with 11 waived points | | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | 674 of 677 lines (99.6%), 932 of 932 branches, with 11 waived points | | `make coverage` |
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 10), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | not run on the present RTL. On the RTL of release 1.0: pass (1,681 checks, 1,373 cycles), 13.5 minutes, at most 11.8 GB | `make gate` (`GATE_BUILD=large` for the large build) |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC) and the encrypt direction of the small `sj_xts_seq` (+68.8 ps, +0.8 ps) pass, the small `sj_tweak_gen` failed global routing twice (21 and 27 overflowed edges, see the known issues). Not run on it: both builds of `sj_ctx`, the small decrypt `sj_xts_seq`, the large `sj_ingress`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 55.1 minutes (3,304 s) on commit 59eec9e with `taskset -c 0-4`, beside a layout and other test jobs, formal included (35 minutes of it, 13 for `egress`). Later commits change documents only. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same synthesis, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps) and both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). Not run on it: both builds of `sj_ctx`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
+| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL, test or CI file. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -171,24 +169,22 @@ costs its direction about one cipher latency of idle slots.
 ## Known issues
 
 - Seven layout entries changed with the two latency mends. On the present
-  RTL the small `sj_ingress` and the encrypt direction of the small
+  RTL both builds of `sj_ingress` and both directions of the small
   `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` misses sign-off after
-  two attempts, both stopped by congestion in global routing: 21 overflowed
-  edges at 45% utilization, and 27 at 35% with a placement density of 0.55,
-  so `syn/config.mk` keeps the default 45%. Its clock tree step inserted 12,777
-  hold buffers against 10,666 on the RTL of release 1.0, so the new inputs
-  that go straight into flops are the place to look first. Both builds of `sj_ctx`, the
-  small decrypt `sj_xts_seq` and the large `sj_ingress` were not laid out
-  again. Of the other 14 entries, the small `sj_cts` and rounds 1, 2 and 14
+  three attempts. The first two stopped in global routing on congestion at
+  the die corner where the request ports enter (21 overflowed edges at 45%
+  utilization, 27 at 35% with a placement density of 0.55). With the
+  routing layer adjustment at 20% instead of the platform's 25% the third
+  routed with no DRC and +70.1 ps of setup at WC, but missed hold at BC by
+  4.0 ps. A larger hold margin than its 15 ps is the next thing to try.
+  Both builds of `sj_ctx` were not laid out again. Of the other 14 entries, the small `sj_cts` and rounds 1, 2 and 14
   of both AES lanes ran on sources and flow settings equal to those of
   commit 4f5dac7 and every later commit, and the small `sj_egress`,
   `sj_scope`, `sj_regs`, `sj_tweak_jump` and `sj_keymgr` and the large
   `sj_egress` and `sj_regs` on earlier commits, on all of which their
   sources and flow settings are the same as now. `doc/implementation.rst`
   lists every run with its figures.
-- The large netlist has not been through `make gate` on the present RTL,
-  because its 11.8 GB did not fit beside the layouts. `make equiv`'s check
-  of the sequencer against its one-module form
+- `make equiv`'s check of the sequencer against its one-module form
   (`SEQ_BASE`) no longer applies, because the sequencer gained the bubble
   input and the small encrypt direction plans around it. `make equiv` is
   outside CI.
