@@ -889,10 +889,11 @@ hold repair ended at 0.1 ps on the result RAM's write data and its setup at
 +1.7 ps on the jump tweak output (``twk_jump_tweak``), both after global
 routing. With a 15 ps hold margin and a 30 ps setup target, the clock tree
 step inserted 10,666 hold buffers and met the hold margin, and after
-global routing setup has +24.5 ps and hold +14.9 ps. Its detailed route
-then passed sign-off with the figures in the table (46,248 cells with the
-hold buffers, above the 40,000 of a layout run only because of them; the
-synthesized netlist has 35,134). The detailed route took 58 minutes on three
+global routing setup has +24.5 ps and hold +14.9 ps. On the RTL of release
+1.0 its detailed route then passed sign-off (46,248 cells with the hold
+buffers, above the 40,000 of a layout run only because of them; the
+synthesized netlist has 35,134; setup +73.7 ps at WC, hold +14.5 ps at BC).
+The table gives the run on the present RTL (note (i)). The detailed route took 58 minutes on three
 cores and peaked at 13.3 GB.
 
 (e) The key manager was laid out from the RTL in which it starts a load
