@@ -841,7 +841,8 @@ the gate-level reset check.
 Those runs were on a record buffer (``sj_rec_wbuf``) that has since been
 regrouped, so the small build was laid out again on the present RTL with the
 same settings. The clock tree step inserted 2,193 hold buffers, and the route
-passed sign-off with the figures in the table. The worst setup path at WC is
+passed sign-off (the table now gives the run after the latency mends, note
+(i)). The worst setup path at WC is
 now the output ``ing_ctx_seg_ready`` against its half-cycle budget (+48.8
 ps, +129.2 ps before), and the worst hold at BC is on the chunk buffer RAM's
 write address (+9.7 ps). The detailed route took 35 minutes on three cores
@@ -872,15 +873,16 @@ ps and decrypt +19.5 ps of setup at WC). Stage 1 then moved into
 ``sj_seq_unit``, which ``make equiv`` proves equivalent at the four layout
 parameter sets, and both directions were laid out again on the present RTL.
 The encrypt direction's clock tree step inserted 7,557 hold buffers, and its
-route passed sign-off with the figures in the table, in a detailed route of
+route passed sign-off, in a detailed route of
 38 minutes on three cores that peaked at 11.0 GB. The decrypt direction's
 first route on this RTL missed hold at BC by 2.3 ps, again on the tweak
 record's write data (``u_unit.u_tweak_rec``), where routing took 22.3 ps
 of the 20 ps margin (36,559 cells, setup +140.9 ps at WC). With a 30 ps
 margin for that direction alone, its clock tree step inserted
-7,956 hold buffers and the route passed with the figures in the
-table, in a detailed route of 37 minutes that peaked at 11.0 GB. Both
-netlists pass the gate-level reset check.
+7,956 hold buffers and the route passed, in a detailed route of 37 minutes
+that peaked at 11.0 GB (+119.8 ps of setup at WC, +6.4 ps of hold at BC).
+Both netlists pass the gate-level reset check. The table gives both
+directions' runs after the latency mends (note (i)).
 
 (d) The tweak generator keeps its waiting results in a small RAM and each
 queue keeps its head in a register (35,134 cells, 7,459 flops). Its inputs
