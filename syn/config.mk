@@ -118,9 +118,11 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {100 100}
 # ingress unit also gets a 15 ps hold margin, because routing took 6.8 ps
 # (small) and 4.6 ps (large) of hold from its carry RAM write data at the
 # fast corner. The small sequencer lost 15.6 ps the same way on its tweak
-# record write data, so it gets 20 ps. The small tweak generator and context
-# unit ended their hold repair at 0.0 ps on a RAM macro's write data, which
-# routing would take, so they get 15 ps as well. The key manager's key port
+# record write data, so it gets 20 ps. The small context unit ended its hold
+# repair at 0.0 ps on a RAM macro's write data, which routing would take, so
+# it gets 15 ps as well. The small tweak generator did the same, and with
+# 15 ps routing still took 19 ps from its result RAM's write data, so it
+# gets 25 ps. The key manager's key port
 # RAM write data was already 2.4 ps short at BC after global routing. The
 # decrypt sequencer later lost 22.3 ps on the same tweak record write data,
 # so it gets 30 ps, and a setting with the variant in its name wins.
@@ -132,7 +134,7 @@ SJ_HOLD_MARGIN_sj_ingress_small = 15
 SJ_HOLD_MARGIN_sj_ingress_large = 15
 SJ_HOLD_MARGIN_sj_xts_seq_small = 20
 SJ_HOLD_MARGIN_sj_xts_seq_small_dec = 30
-SJ_HOLD_MARGIN_sj_tweak_gen_small = 15
+SJ_HOLD_MARGIN_sj_tweak_gen_small = 25
 SJ_HOLD_MARGIN_sj_ctx_small = 15
 SJ_HOLD_MARGIN_sj_keymgr_small = 15
 ifneq ($(SJ_HOLD_BUFFERS_$(SJ_UNIT)_$(SJ_BUILD)),)
