@@ -865,9 +865,11 @@ apply another write to the wrapped words before the next cycle, so they are
 still those of the command. The engine unwraps in an iterative
 AES-256 inverse cipher at two cycles a round, whose round keys run backward
 from the last two KEK round keys found by one forward expansion per load.
-The same key step then expands K into the reverse material. The slot row
-is written 744 cycles after the start cycle for XTS-AES-128 and 1446
-cycles after it for XTS-AES-256.
+The same key step then expands K into the reverse material. The cycle in
+which the engine takes ``rot_kek`` is the start cycle, ``L + 2`` where
+``L`` is the load's command cycle as in the interface specification ("Key
+slots"). That section gives the cycle in which the load ends, by writing
+the slot row or by the unwrap finding result 2 or 3.
 
 A zeroize marks the slot closing at once and writes zeros after
 ``ZeroizeDrain`` cycles, taking the write port ahead of a waiting commit. The
