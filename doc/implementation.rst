@@ -467,22 +467,43 @@ Before the flow, each entry is read from the RTL with its parameters and
 that passes no flop. The half-cycle port budgets leave such a path no time
 at all, so the entry fails there without a layout. ``make unit-paths``
 runs this check alone for ``PNR_UNITS`` in under a minute, needs no
-layout tools, and is part of ``make ci``. It first failed for ``sj_scope``,
-both sequencer directions, ``sj_cts``, ``sj_tweak_gen`` and ``sj_keymgr``
-(namespace and slot readback multiplexers, handshakes whose ready followed
-the neighbour's valid, the stealing unit's bypass to the egress, the tweak
-generator's forwarding of the alpha jump, and the sequencer's multiplexers
-in front of the AES lane). Each of these paths now passes a flop inside one
-of the two units it joins, with no cycle added to a block's latency, and
-the check passes for all 21 entries.
+layout tools, and is part of ``make ci``. It passes for all 21 entries.
+The paths it once found (namespace and slot readback multiplexers, readies
+that followed the neighbour's valid, the stealing unit's bypass to the
+egress, the tweak generator's forwarding of the alpha jump and the
+sequencer's multiplexers in front of the AES lane) now each pass a flop
+inside one of the two units they join, with no cycle added to a block's
+latency (DR21).
+
+Once the clock tree is built, a path from a flop to an output port also
+carries the launch clock's insertion delay, 250 to 440 ps in these units,
+while the output budget still ends at half the cycle of the ideal clock.
+So a unit's flop-to-output logic has to fit in roughly 450 to 600 ps,
+which ``make synth`` with its ideal clocks does not show. Layout found
+four such paths and one combinational input-to-output path, and the RTL
+now drives these ports from flops:
+
+* ``irq`` of ``sj_regs`` leaves a flop one cycle after the OR over the
+  pending context errors.
+* ``ing_ctx_seg_ready`` of ``sj_ingress`` is the empty flag of a
+  next-segment register instead of the repacker's take logic.
+* ``sj_ctx`` offers a segment from flops and ``sj_top`` passes it in the
+  cycle its header is taken, so ``eg_ctx_hdr_ready`` no longer reaches
+  ``ctx_ing_seg_valid`` through the planner. The tweak request leaves a
+  skid buffer (DR19).
+* The planner takes headers through a one-entry skid (``sj_ready_skid``)
+  whose empty flag is ``ctx_ing_hdr_ready``, and the segment queue keeps
+  its head in entry 0 (``sj_head_fifo``), so both ports leave flops
+  (DR20).
 
 Two small pieces of logic sit in ``sj_top`` between units and belong to no
-layout entry: the lane input multiplexer of each direction (``sj_lane_feed``), which takes the
-key straight from the key manager and, in the small build, lets a tweak
-encryption from the generator take the write lane, and the return of that
-encryption to the generator. Their delay comes out of the half-cycle
-budgets of the units on either side, which the unit layouts do not see.
-``make synth`` times them as part of the whole design.
+layout entry: the lane input multiplexer of each direction
+(``sj_lane_feed``), which takes the key straight from the key manager and,
+in the small build, lets a tweak encryption from the generator take the
+write lane, and the return of that encryption to the generator. Their delay
+comes out of the half-cycle budgets of the units on either side, which the
+unit layouts do not see. ``make synth`` times them as part of the whole
+design.
 
 The default list holds every unit of the small build, rounds 1, 2 and 14 of
 both AES lanes, and the large build's ingress, egress, context unit and
@@ -508,90 +529,77 @@ most 40,000 cells, so some units are laid out in parts.
 Every run uses 45% core utilization and a placement density of 0.60,
 except the large build's register file (30%, 0.50) and context unit (35%,
 0.55). Both are mostly wide multiplexers into flop arrays and records, and
-at 45% their detailed routes had not converged.
+at 45% their detailed routes had not converged. Detailed placement may
+move a cell up to 100 um instead of the placer's default search of 500
+sites, because the resizer's port buffers of ``sj_ctx`` can land under the
+macro halos, beyond that reach.
 
-Five units have timing repair settings of their own, all in
-``syn/config.mk``. The tweak generator, the ingress unit and the small
-sequencer take wide inputs straight into flops or into a RAM's write port.
-Once the unit's own clock tree adds its insertion delay, each such bit
-needs a chain of hold buffers against the 100 ps minimum input delay, and
-the resizer stops at a fifth of the instance count, which the tweak
-generator exceeds. For these units the flow's own repair after clock tree
-synthesis is skipped and ``syn/cts_repair.tcl`` runs the same repair with
-a cap of 40%.
+Five units have timing repair settings of their own in ``syn/config.mk``,
+which notes (b) to (h) below the table give with their reasons. The tweak
+generator, the ingress unit and the small sequencer take wide inputs
+straight into flops or into a RAM's write port. Once the unit's own clock
+tree adds its insertion delay, each such bit needs a chain of hold buffers
+against the 100 ps minimum input delay, and the resizer stops at a fifth
+of the instance count, which the tweak generator exceeds. For these units
+the flow's own repair after clock tree synthesis is skipped and
+``syn/cts_repair.tcl`` runs the same repair with a cap of 40%.
 
 The last hold repair ends at global routing, and detailed routing then
 takes a few picoseconds of hold from the write data of the RAM and
-register-file macros, whose models ask for a long hold time. A write data
-bit that leaves the repair at 0 ps therefore fails at the fast corner once
-routed (6.8 ps in the small ingress unit, 15.6 ps in the decrypt
-sequencer). The ingress unit and the small tweak generator, context unit
-and key manager repair hold to a 15 ps margin, and the small sequencer, which
-lost the most, to 20 ps (30 ps in the decrypt direction, see note (c)). The
-egress and stealing units pass without a margin, but with only 1.8 and 7.8
-ps of hold at the fast corner, so they should get one when their logic next
-changes. The margin costs setup
-slack on the same paths, for example the encrypt sequencer's worst setup
-slack after global routing fell from +127.9 to +13.0 ps.
+register-file macros, whose models ask for a long hold time. A unit that
+loses hold this way repairs it to a margin. The extra hold buffers sit on
+the same paths and cost their setup slack. The small egress and stealing
+units pass without a margin but with little hold to spare at BC, so they
+should get one when their logic next changes. The figures after global
+routing in the notes come from the flow's own estimate of the wires.
 
-The tweak generator's repair also aims for a 30 ps setup margin, because
-its jump tweak leaves the first-tweak queue's head register and reached
-the output budget with only 1.7 ps to spare. The key manager's clock tree
-is built without dummy loads, because one was placed on a macro clock pin
-in a channel between macros at the die edge, where no legal site was in
-reach, and its repair aims for a 50 ps setup margin because its key
-outputs came out of the tree only 20 ps inside their budget.
+A detailed route needs from 3.9 GB (an AES round) to 17.1 GB (the large
+context unit), so we run at most two at once beside the other work on the
+machine, and each takes from 15 minutes (a round) to 2 hours of wall time
+there.
 
-Each run below used two or three cores of a machine shared with the other layouts,
-with synthesis and with CI. The table gives the latest run of every entry.
-Every entry ran on the present RTL or on sources and settings that have not
-changed since, except five whose sources changed with the two latency mends
-(design review DR25 and DR26) and which were not laid out again: both builds
-of ``sj_ctx``, the large ``sj_ingress``, the small decrypt ``sj_xts_seq``
-and the small ``sj_tweak_gen``. Their rows give the runs on the RTL of
-release 1.0 (commit 03f475d). The slacks are the worst of all paths at that corner,
-including the recovery and removal checks of the reset pins, measured on the final database with
-parasitics extracted by OpenRCX. Every passing netlist also passes the
-gate-level reset check below, and the small egress netlist its chunk test.
+``make equiv`` (``syn/equiv.sh``) proves modules that changed since an
+earlier layout equivalent in Yosys to the RTL that was laid out. It pairs
+the flops of the two versions, so every output and every flop input is
+proved equal from any common state. ``CHECKS`` picks some of the three
+checks:
 
-The AES round entries were run before the key schedule of a round moved
-into ``sj_aes_key_step``, which both lanes now share. ``make equiv``
-(``syn/equiv.sh``) proves the present ``sj_aes_enc_round`` and
-``sj_aes_dec_round`` equivalent in Yosys to the RTL that was laid out, for
-rounds 1, 2, 10, 11 and 14. It pairs the flops of the two versions, so
-every output and every flop input is proved equal from any common state.
-Equivalence does not carry the layout figures over, because the flow
-synthesizes without ABC and its netlist follows the RTL's structure, so
-rounds 1, 2 and 14 of both lanes were laid out again on the present RTL
-(note (a)). In the same way ``make equiv`` proves that the record buffer
-``sj_rec_wbuf`` with its default select, as the sequencer, the stealing
-unit and the repacker use it, is equivalent to the version these units
-were laid out with, at six sets of width, context count and depth (widths 4
-to 129, 4 to 256 contexts, 2 and 3 entries), among them the carry record of
-both ingress layouts and the steal record of the small stealing unit. Only
-the planner selects the late hit of note (h). The record buffer check takes
-about 2 minutes, and a copy with one flop input changed in the default
-select fails it at every size.
+* ``round`` proves the present ``sj_aes_enc_round`` and
+  ``sj_aes_dec_round``, whose key schedule is now the shared
+  ``sj_aes_key_step``, equivalent to the RTL of the earlier round layouts
+  for rounds 1, 2, 10, 11 and 14. Equivalence does not carry the layout
+  figures over, because the flow synthesizes without ABC and its netlist
+  follows the RTL's structure, so rounds 1, 2 and 14 of both lanes were
+  laid out again (note (a)).
+* ``wbuf`` proves the record buffer ``sj_rec_wbuf`` with its default
+  select, as the sequencer, the stealing unit and the repacker use it,
+  equivalent to the earlier revision (``WBUF_BASE``) that these units were
+  laid out with. It runs at six sets of width, context count and depth
+  (widths 4 to 129, 4 to 256 contexts, 2 and 3 entries), among them the
+  carry record of both ingress layouts and the steal record of the small
+  stealing unit. Only the planner selects the late hit of note (h). The
+  check takes about 2 minutes, and a copy with one flop input changed in
+  the default select fails it at every size.
+* ``seq`` proves the present ``sj_xts_seq``, flattened, equivalent to its
+  last one-module revision (``SEQ_BASE``) at the four parameter sets of
+  the layouts, which ``SEQ_SETS`` picks from. It has failed at all four
+  sets since the sequencer gained the bubble input of the small build's
+  tweak slot (DR26), as it must, so only ``round`` and ``wbuf`` apply to
+  the present RTL.
 
-The sequencer's stage 1 later moved into a module of its own
-(``sj_seq_unit``). ``make equiv`` proves the present ``sj_xts_seq``,
-flattened, equivalent to its last one-module revision (``SEQ_BASE`` in the
-script) at the four parameter sets of the layouts: one lane, 64 contexts and
-8 namespaces in both directions with the tweak slot on the write side, and
-two lanes, 256 contexts and 32 namespaces in both directions. Flattening puts
-``u_unit.`` in front of the names of the moved flops, so the script takes it
-off before Yosys pairs the flops by name. The small sets take 80 s and
-0.5 GB each, and the large ones 3 to 4 minutes and 1.6 GB. A copy in which
-one flop of ``sj_seq_unit`` loads another input fails the small write-side
-set. ``CHECKS`` picks some of ``round``, ``wbuf`` and ``seq``, and
-``SEQ_SETS`` some of the sequencer's sets.
-
-The ``seq`` check held until the sequencer gained the bubble input of the
-small build's tweak slot (design review DR26). It now fails at all four
-sets, as it must, because the new port alone breaks the match and the small
-write direction plans around the bubble. It stays in the script for the
-RTL it was written against, and only ``round`` and ``wbuf`` apply to the
-present RTL.
+The table gives the latest run of every entry, each on two or three cores
+of a machine shared with the other layouts, with synthesis and with CI.
+Every entry ran on the present RTL or on sources and settings that have
+not changed since, with two exceptions. Both builds of ``sj_ctx``, whose
+planner changed with the latency mends (design review DR25 and DR27), were
+not laid out again, and their rows give the runs on the RTL of
+release 1.0 (commit 03f475d). The small ``sj_tweak_gen`` ran with the
+15 ps hold margin it had before the present 25 ps (note (d)). The slacks
+are the worst of all paths at that corner, including the recovery and
+removal checks of the reset pins, measured on the final database with
+parasitics extracted by OpenRCX. Every netlist in the table passes the
+gate-level reset check below, and both egress netlists pass their chunk
+test.
 
 .. list-table::
    :header-rows: 1
@@ -817,232 +825,98 @@ present RTL.
      - 0
      - pass (h)
 
-(a) Laid out again on the present RTL, in which the S-boxes share their
-inverter (``sj_aes_field_inv``) and both lanes share the key schedule step
-(``sj_aes_key_step``). Both changes were proved equivalent to the RTL of the
-earlier runs, but the flow synthesizes without ABC, so the netlist follows
-the RTL's structure and the figures moved (encrypt round 1 went from
-13,279 to 12,808 cells and from +45.0 to +25.4 ps of setup at WC). Each
-round's detailed route took about 15 minutes on two cores and peaked at
-3.9 GB.
+(a) Laid out with the default settings on the present RTL, in which the
+S-boxes share their inverter (``sj_aes_field_inv``) and both lanes share
+the key schedule step (``sj_aes_key_step``). Each round's detailed route
+took about 15 minutes on two cores and peaked at 3.9 GB.
 
-(b) Without a hold margin both builds of the ingress unit missed hold at
-the fast corner on the write data of the repacker's carry RAM, by 6.8 ps
-(small) and 4.6 ps (large). A small-build run with a 25 ps margin ran the
-resizer out of buffers in the clock tree step (2,542 hold buffers,
-12.3 ps missing). With a 15 ps margin and the 40% cap, the clock tree step
-inserted 2,640 hold buffers in the small build and 4,030 in the large one
-and met the margin in both. After routing, the worst hold at BC is still
-on the carry RAM's write port, with 7.5 ps on its write data (small) and
-11.3 ps on its write enable (large). The hold buffers cost the large build setup
-slack (+74.8 ps at WC, against +145.9 ps without them). Both netlists pass
-the gate-level reset check.
+(b) Both builds of the ingress unit take the 40% hold buffer cap and
+repair hold to a 15 ps margin, because without one routing took 6.8 ps
+(small) and 4.6 ps (large) of hold at BC from the write data of the
+repacker's carry RAM. A 25 ps margin ran the resizer out of buffers in the
+small build's clock tree step. Their present runs are in note (i).
 
-Those runs were on a record buffer (``sj_rec_wbuf``) that has since been
-regrouped, so the small build was laid out again on the present RTL with the
-same settings. The clock tree step inserted 2,193 hold buffers, and the route
-passed sign-off (the table now gives the run after the latency mends, note
-(i)). The worst setup path at WC is
-now the output ``ing_ctx_seg_ready`` against its half-cycle budget (+48.8
-ps, +129.2 ps before), and the worst hold at BC is on the chunk buffer RAM's
-write address (+9.7 ps). The detailed route took 35 minutes on three cores
-and peaked at 5.4 GB. The large build followed with 4,591 hold buffers, its
-worst setup path at WC on the output ``ing_ctx_hdr`` (+94.3 ps) and its
-worst hold at BC on the carry RAM's write data (+16.3 ps), in a detailed
-route of 45 minutes that peaked at 8.6 GB. Both netlists pass the
-gate-level reset check.
-
-(c) Both directions of the sequencer plan their key read and lane request
-a cycle ahead and send them from flops. Without a margin, the decrypt
-direction's route missed hold at BC by 15.6 ps on the write data of the
-tweak record's register-file macro (35,189 cells and 3 macros, setup
-+165.3 ps at WC). With a 20 ps margin the clock tree step met the margin
-in both directions (8,068 hold buffers for decrypt, 7,857 for encrypt), and
-after global routing neither has a hold violation. The buffers took setup
-slack, so after global routing the decrypt direction has +99.8 ps and the
-encrypt direction +13.0 ps, against +140.3 and +127.9 ps before. On that
-RTL the encrypt direction's route missed setup at WC by 15.7 ps (TNS -74.6
-ps). The worst path started at the group input ``ing_seq_group`` and passed
-nine hold buffers (about 320 ps) before the logic that decided whether the
-first pipeline stage takes the group, whose enable then fanned out to about
-170 bits of ``s1_q``. The stage's fields now load whenever the stage is
-free or moves on, and only its valid bit waits for the accept (DR23).
-
-Both directions were then laid out on that RTL and passed (encrypt +84.8
-ps and decrypt +19.5 ps of setup at WC). Stage 1 then moved into
-``sj_seq_unit``, which ``make equiv`` proves equivalent at the four layout
-parameter sets, and both directions were laid out again on the present RTL.
-The encrypt direction's clock tree step inserted 7,557 hold buffers, and its
-route passed sign-off, in a detailed route of
-38 minutes on three cores that peaked at 11.0 GB. The decrypt direction's
-first route on this RTL missed hold at BC by 2.3 ps, again on the tweak
-record's write data (``u_unit.u_tweak_rec``), where routing took 22.3 ps
-of the 20 ps margin (36,559 cells, setup +140.9 ps at WC). With a 30 ps
-margin for that direction alone, its clock tree step inserted
-7,956 hold buffers and the route passed, in a detailed route of 37 minutes
-that peaked at 11.0 GB (+119.8 ps of setup at WC, +6.4 ps of hold at BC).
-Both netlists pass the gate-level reset check. The table gives both
-directions' runs after the latency mends (note (i)).
+(c) Both directions of the small sequencer plan their key read and lane
+request a cycle ahead and send them from flops. They take the 40% hold
+buffer cap and repair hold to a 20 ps margin, because without one routing
+took 15.6 ps of hold at BC from the write data of the tweak record's
+register-file macro. The decrypt direction gets 30 ps, because routing
+later took 22.3 ps from the same write data (``u_unit.u_tweak_rec``). The
+fields of the first pipeline stage load whenever the stage is free or
+moves on, and only its valid bit waits for the accept (DR23), because an
+enable that waits for the accept carries the group input, behind nine hold
+buffers, to about 170 bits of ``s1_q``. Their present runs are in note
+(i).
 
 (d) The tweak generator keeps its waiting results in a small RAM and each
-queue keeps its head in a register (35,134 cells, 7,459 flops). Its inputs
-that go straight into flops need hold buffers, and without a margin its
-hold repair ended at 0.1 ps on the result RAM's write data and its setup at
-+1.7 ps on the jump tweak output (``twk_jump_tweak``), both after global
-routing. With a 15 ps hold margin and a 30 ps setup target, the clock tree
-step inserted 10,666 hold buffers and met the hold margin, and after
-global routing setup has +24.5 ps and hold +14.9 ps. On the RTL of release
-1.0 its detailed route then passed sign-off (46,248 cells with the hold
-buffers, above the 40,000 of a layout run only because of them; the
-synthesized netlist has 35,134; setup +73.7 ps at WC, hold +14.5 ps at BC).
-The table gives the run on the present RTL (note (i)). The detailed route took 58 minutes on three
-cores and peaked at 13.3 GB.
+queue keeps its head in a register. Its inputs that go straight into flops
+need hold buffers, so it takes the 40% cap. It repairs hold to a 25 ps
+margin, because without one its repair ended at 0.1 ps on the result RAM's
+write data, and with 15 ps routing still took about 19 ps there. Its
+repair also aims for a 30 ps setup margin, because the jump tweak output
+(``twk_jump_tweak``) leaves the first-tweak queue's head register and had
+only 1.7 ps of setup after global routing. Global routing uses a routing
+layer adjustment of 20% instead of the platform's 25%
+(``syn/fastroute.tcl``), because the request ports enter at the top left
+corner of the die, and their hold buffer chains, the request skids and the
+job lines crowd it. On the RTL of release 1.0 the unit passed sign-off
+with 10,666 hold buffers from the clock tree step, and only they took it
+above the 40,000 cells of a layout run. The present run is in note (i).
 
-(e) The key manager was laid out from the RTL in which it starts a load
-from a flop (27,533 cells and 12 macros), first with the settings of that
-RTL, which give it no hold margin. After global routing setup has +61.7 ps, but hold at
-BC is already 2.4 ps short on the write data of the tweak key port's RAM
-(``u_port_twk``), launched from the unwrap shift flops. The unit now
-repairs hold to a 15 ps margin. With it, on the same RTL, the clock tree
-step inserted 6,362 hold buffers (5,014 before) and met the margin, and
-after global routing setup has +41.3 ps and hold +11.2 ps at BC, on the
-write data of the decrypt key port's RAM. The second run's detailed route
-then passed sign-off with the figures in the table. The detailed route took
+(e) The key manager repairs hold to a 15 ps margin, because without one
+the write data of the tweak key port's RAM (``u_port_twk``), launched from
+the unwrap shift flops, was already 2.4 ps short at BC after global
+routing. Its clock tree has no dummy loads, because one was placed on a
+macro clock pin in a channel between macros at the die edge, where no
+legal site was in reach. Its repair aims for a 50 ps setup margin, because
+its key outputs came out of the tree only 20 ps inside their budget. The
+clock tree step inserted 6,362 hold buffers, and the detailed route took
 98 minutes on three cores and peaked at 11.5 GB.
 
-(f) Without a margin, the context unit's hold repair ended at 0.0 ps on
-the write data of a planner record RAM (``u_plan_rec``), which routing
-would take. With a 15 ps margin the clock tree step inserted 3,657 hold
-buffers (2,864 before) and met it, and after global routing setup has
-+6.8 ps, on a path into ``u_intake.below_low_cmp_q``, and hold +20.9 ps.
-That run was on the RTL before the planner's late record hit select (see
-(h)). On that RTL, with the same settings, the unit passed sign-off with
-+32.9 ps of setup at WC. With intake's registered entry (DR24) it was laid
-out again and passed with +139.1 ps of setup at WC and +7.5 ps of hold at
-BC (3,863 hold buffers, a detailed route of 46 minutes on three cores that
-peaked at 11.1 GB). With the descriptor copied in every idle cycle of
-intake (see (h)) it passed again, with the figures in the table: 4,578 hold
-buffers, the worst setup path at WC into a planner's held-block register
-(``rec_hold_q``) and the worst hold at BC on a planner record RAM's write
-data. That detailed route took 72 minutes on three cores beside other jobs
-and peaked at 11.2 GB, and the netlist passes the gate-level reset check.
+(f) The small context unit repairs hold to a 15 ps margin, because without
+one its repair ended at 0.0 ps on the write data of a planner record RAM
+(``u_plan_rec``), which routing would take. It was laid out with the
+planner's late hit select and intake's registered entry and descriptor
+copy of note (h). The clock tree step inserted 4,578 hold buffers. The
+worst setup path at WC ends in a planner's held-block register
+(``rec_hold_q``), and the worst hold at BC is on a planner record RAM's
+write data. The detailed route took 72 minutes on three cores beside other
+jobs and peaked at 11.2 GB.
 
-(g) The large egress unit was laid out with the settings above. The whole
-run took 79 minutes on three cores, 55 of them in the detailed route, which
-peaked at 8.5 GB. Its netlist passes the gate-level reset check and the
-chunk test. The large register file ran to global routing on the present
-RTL, with +192.2 ps of setup and +32.6 ps of hold at WC by the flow's own
-estimate. Its detailed route was ended by the out-of-memory killer after
-30 minutes, and the next one passed sign-off with the figures in the table
-(52 minutes, peak 11.7 GB). Its netlist passes the gate-level reset check.
+(g) The large egress unit uses the default settings. The whole run took 79
+minutes on three cores, 55 of them in the detailed route, which peaked at
+8.5 GB. The large register file uses the sparser floorplan given above.
+Its detailed route took 52 minutes and peaked at 11.7 GB.
 
-(h) The large context unit missed setup by 5.6 ps after global routing
-(TNS -38.4 ps), on a path from the chunk header input ``ing_ctx_hdr`` into
-the planner's record write buffer (``u_plan_rec``). The header's context
-reached the buffer's index compare and its fanout-48 select in the cycle it
-arrived, through the header skid's bypass, and the chain of hold buffers the
-input needs at this unit's clock tree delay (about 310 ps) sat on the same
-path.
+(h) The large context unit uses the sparser floorplan given above. Its
+clock tree step places with the 100 um reach of the other placement steps
+(``syn/cts_place.tcl``), because a leaf buffer of the record RAMs' clock
+pins landed between macros whose halos close the channel, and could not be
+legalized. Its repair aims for a 20 ps setup margin, because intake's range
+compare into ``u_intake.below_low_cmp_q`` came out of global routing with
+4.6 ps. It repairs hold with no margin, because a 15 ps margin lengthened
+the hold chain on ``rst_n`` until its recovery checks failed by 29.1 ps.
+The present netlist passes hold without one, and its recovery checks on
+``rst_n`` have +815.6 ps.
 
-The planner's buffer now takes the select out of the read cycle
-(``LateHitSelect`` of ``sj_rec_wbuf``, which no other user sets). In the
-read cycle we register only which buffer slot holds the youngest match, and
-copy entry 0 into the override register, because entry 0 drains to the RAM
-in that cycle. In the next cycle ``rd_data`` takes the matching entry from
-the slot it has moved to, and the entry is copied into the override register
-for the cycles after. So the header's context now ends in a few flops and the
-RAM address, and ``rd_data`` still comes one cycle after the read, which
-leaves the planner's cycle counts and the top-level latency and throughput
-figures as they were. The cost is one more select level between the buffer
-entries and the read stage, which has most of a cycle to spare.
+The planner's record buffer takes its hit select out of the read cycle
+(``LateHitSelect`` of ``sj_rec_wbuf``, which no other user sets, DR22).
+Otherwise the chunk header's context would reach the buffer's index compare
+and its fanout-48 select in the cycle it arrives, behind the chain of hold
+buffers the input needs. The read cycle registers only which slot holds the
+youngest match, and the next cycle picks that entry from its new slot, so
+``rd_data`` still comes one cycle after the read and the planner's cycle
+counts are unchanged. Intake registers the namespace entry in a state of
+its own before any compare (DR24), so the 16-stage carry chain of the range
+compare no longer starts at the ``scope_ctx_entry`` input. It also copies
+the descriptor port into ``u_intake.desc_q`` in every idle cycle, so the
+copy's enable, which fans out to about 160 bits, comes from the state flop
+alone instead of from ``desc_valid`` behind its hold buffers.
 
-On this RTL the large unit's clock tree step first failed to legalize a leaf
-buffer of the record RAMs' clock pins, which landed between macros whose
-halos close the channel. That step now places with the 100 um reach the
-other placement steps already had (``syn/cts_place.tcl``). After global
-routing, the header paths have hundreds of picoseconds to spare, and the
-worst setup path is in intake instead: from the namespace entry input
-``scope_ctx_entry`` through a 16-stage carry chain of the range compare into
-``u_intake.below_low_cmp_q``. With no repair margins, setup was +4.6 ps and
-hold +2.6 ps at this point. A 15 ps hold margin lengthened the hold chain on
-``rst_n`` until its recovery checks failed by 29.1 ps, so the unit has no
-hold margin, and with a 20 ps setup target the repair ended at +0.02 ps
-(hold +2.4 ps at BC on a record RAM's write data).
-That second attempt was not routed, because a route that starts with no
-setup slack would not pass.
-
-Intake now registers the entry in a state of its own before any compare
-(DR24). On that RTL, with the same settings, the clock tree step inserted
-6,746 hold buffers and left +81.8 ps of setup, and the third attempt was
-routed. It failed sign-off (44,737 cells, setup -9.0 ps at WC, hold -11.9
-ps at BC). Setup missed by 9.0 ps at WC on the path from ``desc_valid`` to
-the enable of the descriptor copy ``u_intake.desc_q``, which passes six
-hold buffers on the input and then fans out to about 160 bits, followed by
-more hold buffers on the data. Hold missed by 11.9 ps at BC on the write
-data of a planner record RAM (``u_plan_rec``), where the unit had no hold
-margin. The
-recovery checks on ``rst_n`` passed with +758.7 ps, so the hold margin
-that broke them in the second attempt could fit. The netlist passes the
-gate-level reset check. The detailed route took 56 minutes on three cores
-and peaked at 15.7 GB, after a first try was ended by the out-of-memory
-killer.
-
-Intake now copies the descriptor port in every cycle of its idle state, so
-the copy's enable comes from the state flop alone. A 15 ps hold margin was
-meant for this attempt, but its setting in ``syn/config.mk`` came after the
-line that reads it, so the repair ran with none. In this fourth attempt the clock tree step inserted
-6,600 hold buffers, and the route passed sign-off with the figures in the
-table. The worst setup path at WC is now the first-tweak request register
-(``u_intake.ctx_twk_req``), the worst hold at BC has 20.2 ps, and the
-recovery checks on ``rst_n`` pass with +815.6 ps. The detailed route took
-87 minutes on three cores, slowed by other jobs on the machine, and peaked
-at 17.1 GB. The netlist passes the gate-level reset check.
-
-The figures after global routing come from the flow's own estimate of the
-wires. A detailed route needed 4 to 17 GB (an AES round 3.9 GB, ingress
-5.2 GB small and 7.6 GB large, the large egress 8.5 GB, the decrypt
-sequencer and small context unit 10.8 GB, the encrypt sequencer 11.0 GB,
-the key manager 11.5 GB, the large register file 11.7 GB, the tweak
-generator 13.3 GB and the large context unit 15.7 to 17.1 GB), so we ran at most two at once beside the other work on the
-machine, and each took from 15 minutes (a round) to 2 hours of wall time
-there.
-Routes were ended by the kernel's out-of-memory killer (the large
-``sj_regs`` at 8.8 GB and again at 11.6 GB after 30 minutes, beside the
-encrypt sequencer's route) or stopped to make room (the large ``sj_ctx`` at
-13.2 GB, on the RTL before the planner change). Their utilization and density settings are those above.
-
-Once the clock tree is built, a path from a flop to an output port also
-carries the launch clock's insertion delay, 250 to 440 ps in these units,
-while the output budget still ends at half the cycle of the ideal clock.
-So a unit's flop-to-output logic has to fit in roughly 450 to 600 ps,
-which ``make synth`` with its ideal clocks does not show. The runs before
-these found four such paths and one combinational input-to-output path,
-now fixed in the RTL:
-
-
-* ``irq`` in ``sj_regs`` (-53 ps after the clock tree) was the OR over the
-  pending context errors, and now leaves a flop one cycle later.
-* ``ing_ctx_seg_ready`` in ``sj_ingress`` (-32 ps) came from the
-  repacker's take logic, and is now the empty flag of a next-segment
-  register.
-* ``eg_ctx_hdr_ready`` reached ``ctx_ing_seg_valid`` through the planner
-  (-173 ps at floorplan), and ``ctx_twk_req_valid`` left 882 ps after a
-  flop. ``sj_ctx`` now offers the segment from flops and ``sj_top`` passes
-  it in the cycle its header is taken, and the tweak request leaves a skid
-  buffer (review finding DR19).
-* ``ctx_ing_hdr_ready`` (-358.6 ps after the clock tree) came from the
-  planner's read stage through the context lookup behind ``read_go``, and
-  the segment offer sat at 0 ps behind the segment queue's read
-  multiplexer. The planner now takes headers through a one-entry skid
-  (``sj_ready_skid``) whose empty flag is the ready, and the segment queue
-  keeps its head in entry 0 (``sj_head_fifo``), so both ports leave flops
-  (review finding DR20). The header ready now has +212.8 ps after the
-  clock tree, and the worst ``sj_ctx`` path is ``ctx_eg_hdr`` at +35.0 ps.
-
-The ``sj_ctx`` run first failed detailed placement on one output buffer
-that the resizer had placed under a macro halo, out of reach of the
-placer's default search of 500 sites. ``syn/config.mk`` now lets the
-placer search 100 um for a free site.
+The clock tree step inserted 6,600 hold buffers, and the worst setup path
+at WC ends in the first-tweak request register (``u_intake.ctx_twk_req``).
+The detailed route took 87 minutes on three cores, slowed by other jobs on
+the machine, and peaked at 17.1 GB.
 
 (i) The two latency mends changed the small write port, the small
 sequencer and the small tweak generator (design review DR26), and the
