@@ -521,9 +521,12 @@ An I/O whose unit size is not a multiple of 16 is marked ``steal`` in its
 plan record. Its chunks get one segment per unit touched, with ``flush`` and
 ``tail`` at every unit end and ``hold`` where the unit's last full block
 completes, and never fold. A chunk that ends inside the unit it starts in
-gets its count at once: the bytes up to its last whole block less a block
-held for the tail, or, when it ends the unit, all its bytes and a block held
-earlier. Its header goes with its first segment. A chunk that runs past the
+gets its count at once. The count takes the bytes still open in the unit,
+the chunk's own and any that the chunk before left open. A chunk that stays
+short of the unit's end counts them up to its last whole block, less a
+block held for the tail, and a chunk that ends the unit counts all of them
+and a block held earlier. When the count is nonzero, the header goes with
+the first segment. A chunk that runs past the
 unit's end needs the bytes past that end modulo the unit size. The cut stage
 therefore queues its first segment at once, without its header, and latches
 the segment's place. Beside the later segments ``sj_planner_count`` reduces
@@ -532,8 +535,9 @@ at least 17 bytes), and the count is ready two cycles after the first
 segment plus one for every set bit of the quotient. The header then enters
 the egress header queue marked late, and the cut stage loads no other chunk
 before that, so the headers stay in chunk order. Such a chunk carries its
-first unit's stealing pair, so the chunk behind it is not held to the
-40-cycle latency and may lose these cycles. A chunk that stays in its unit
+first unit's stealing pair, so the blocks of the chunk behind it fall
+under the stealing pair exception of the interface specification ("Latency
+and throughput") and may lose these cycles. A chunk that stays in its unit
 must not make the next one wait, because a 16-byte chunk is cut in one
 cycle and the chunk behind it would leave a cycle late. A late header earns the segment port no header credit, and a first
 segment that waits for its own header is not offered while a late header is

@@ -1201,10 +1201,11 @@ Results
 The job has three default tasks. ``bmc`` checks both contracts for 9 cycles
 from reset (steps 0 to 8) with ``abc bmc3``. It took 19 min 50 s, all but
 21 s of them in frame 8, beside layouts, synthesis and top-level tests, so
-the task has a 2,700 s limit instead of the job's 900 s. Step 8 is the
-first step in which a ``tq_pop`` segment can leave, so the bound includes
-the second unit of an I/O, a held block and a late egress header, but no
-tail. ``cover`` reaches, within 14 steps, a chunk with two units (step 6),
+the task has a 2,700 s limit instead of the 900 s of the other two tasks.
+Step 8 is the first step in which a ``tq_pop`` segment can leave, so the
+bound includes the second unit of an I/O, a held block, a failed tail
+segment (the overrun cut) and a late egress header, but not two
+interleaved I/Os with a stealing tail. ``cover`` reaches, within 14 steps, a chunk with two units (step 6),
 a header with ``io_end`` (step 6), a held block and an overrun cut after a
 held block (step 7), a ``tq_pop`` segment and a late header taken after its
 chunk's first segment (``late_hdr``, both step 8) and the hard case. There a
@@ -1354,8 +1355,8 @@ Not covered
 - I/Os above 128 bytes and unit sizes above 48 bytes
 - a unit past 2^64 - 1 (the harness starts I/Os at units 0 to 255), which
   only the top-level ``scopes`` test reaches
-- anything past 9 cycles from reset in the proof, which includes every
-  tail, and so two interleaved I/Os with a stealing tail (10 cycles)
+- anything past 9 cycles from reset in the proof, and so two interleaved
+  I/Os with a stealing tail (10 cycles)
 
 Sequencer
 ---------

@@ -12,7 +12,7 @@ control: mode bmc
 control: depth 12
 control: skip 7
 control: expect fail
-# Frame 8 of the bmc task alone takes about 15 minutes
+# Frame 8 of the bmc task alone takes about 20 minutes
 bmc: timeout 2700
 cover: timeout 900
 control: timeout 900

@@ -112,8 +112,8 @@ release. It differs from release 1.0 in two mends of the 40-cycle latency,
 and its layouts are not complete:
 
 - A chunk of an I/O whose unit size is not a multiple of 16 sends its
-  first segment at once. When it ends inside its unit its egress header goes
-  with that segment, and when it runs past the unit's end the header follows
+  first segment at once. When it ends inside its unit its egress header, if
+  it has one, goes with that segment, and when it runs past the unit's end the header follows
   once the planner has worked out the chunk's egress count (`sj_planner`,
   design review DR25 and DR27).
 - In the small build every tweak encryption takes a slot of write lane 0
@@ -158,7 +158,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | cover points of the test plan | every point hit | 139 of 140 hit, 1 waived (a full tweak queue, which cannot occur) | | `make coverage` |
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 10), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
-| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of the same synthesis, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
+| synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of its `make synth` run above, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps) and both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). Not run on it: both builds of `sj_ctx`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL, test or CI file. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
