@@ -587,14 +587,12 @@ checks:
   tweak slot (DR26), as it must, so only ``round`` and ``wbuf`` apply to
   the present RTL.
 
-The table gives the latest run of every entry, each on two or three cores
+The table gives the latest run of every entry, each on two to seven cores
 of a machine shared with the other layouts, with synthesis and with CI.
 Every entry ran on the present RTL or on sources and settings that have
-not changed since, with two exceptions. Both builds of ``sj_ctx``, whose
-planner changed with the latency mends (design review DR25 and DR27), were
-not laid out again, and their rows give the runs on the RTL of
-release 1.0 (commit 03f475d). The small ``sj_tweak_gen`` ran with the
-15 ps hold margin it had before the present 25 ps (note (d)). The slacks
+not changed since, except the small ``sj_tweak_gen``, whose row is its
+best run, with the 15 ps hold margin it had before the present 25 ps
+(notes (d) and (i)). The slacks
 are the worst of all paths at that corner, including the recovery and
 removal checks of the reset pins, measured on the final database with
 parasitics extracted by OpenRCX. Every netlist in the table passes the
@@ -775,12 +773,12 @@ test.
      - 0
      - fail (i)
    * - ``sj_ctx@small``
-     - 34,631 and 8 macros
-     - 6,398
-     - 63.2
-     - 75.7
-     - 570.8
-     - 22.0
+     - 36,533 and 8 macros
+     - 6,544
+     - 58.4
+     - 75.0
+     - 537.8
+     - 9.5
      - 0
      - 0
      - pass (f)
@@ -815,12 +813,12 @@ test.
      - 0
      - pass (g)
    * - ``sj_ctx@large``
-     - 44,879 and 16 macros
-     - 10,000
-     - 43.1
-     - 75.6
-     - 516.9
-     - 20.2
+     - 47,278 and 16 macros
+     - 10,219
+     - 74.1
+     - 75.8
+     - 493.9
+     - 13.7
      - 0
      - 0
      - pass (h)
@@ -875,13 +873,14 @@ clock tree step inserted 6,362 hold buffers, and the detailed route took
 
 (f) The small context unit repairs hold to a 15 ps margin, because without
 one its repair ended at 0.0 ps on the write data of a planner record RAM
-(``u_plan_rec``), which routing would take. It was laid out with the
-planner's late hit select and intake's registered entry and descriptor
-copy of note (h). The clock tree step inserted 4,578 hold buffers. The
-worst setup path at WC ends in a planner's held-block register
-(``rec_hold_q``), and the worst hold at BC is on a planner record RAM's
-write data. The detailed route took 72 minutes on three cores beside other
-jobs and peaked at 11.2 GB.
+(``u_plan_rec``), which routing would take. It has the planner's late hit
+select and intake's registered entry and descriptor copy of note (h). On
+the present RTL the clock tree step inserted 5,087 hold buffers and the
+repair after global routing 35 more. The worst setup path at WC ends in
+the override register of a planner's record buffer
+(``u_plan_rec.override_data_q``), and the worst hold at BC is on a planner
+record RAM's write address. The detailed route took 69 minutes on five
+cores beside CI and peaked at 12.4 GB, and the whole run took 108 minutes.
 
 (g) The large egress unit uses the default settings. The whole run took 79
 minutes on three cores, 55 of them in the detailed route, which peaked at
@@ -897,7 +896,7 @@ compare into ``u_intake.below_low_cmp_q`` came out of global routing with
 4.6 ps. It repairs hold with no margin, because a 15 ps margin lengthened
 the hold chain on ``rst_n`` until its recovery checks failed by 29.1 ps.
 The present netlist passes hold without one, and its recovery checks on
-``rst_n`` have +815.6 ps.
+``rst_n`` have +878.0 ps.
 
 The planner's record buffer takes its hit select out of the read cycle
 (``LateHitSelect`` of ``sj_rec_wbuf``, which no other user sets, DR22).
@@ -913,10 +912,12 @@ the descriptor port into ``u_intake.desc_q`` in every idle cycle, so the
 copy's enable, which fans out to about 160 bits, comes from the state flop
 alone instead of from ``desc_valid`` behind its hold buffers.
 
-The clock tree step inserted 6,600 hold buffers, and the worst setup path
-at WC ends in the first-tweak request register (``u_intake.ctx_twk_req``).
-The detailed route took 87 minutes on three cores, slowed by other jobs on
-the machine, and peaked at 17.1 GB.
+On the present RTL the unit synthesizes to 39,181 cells, and the clock
+tree step inserted 7,040 hold buffers and the repair after global routing
+62 more, which take it above 40,000. The worst setup path at WC ends in a
+planner record RAM's read address, and the worst hold at BC is on the same
+RAM's write data. The detailed route took about 85 minutes on three to
+seven cores, beside CI for most of it, and peaked at 17.8 GB.
 
 (i) The two latency mends changed the small write port, the small
 sequencer and the small tweak generator (design review DR26), and the
@@ -933,28 +934,23 @@ peaked at 7.3 GB. All four netlists pass the gate-level reset check, which
 now holds the bubble request known, because it comes from a reset flop of
 the tweak generator.
 
-The small ``sj_tweak_gen`` first stopped twice in global routing (21
-overflowed edges at 45% utilization, 27 at 35% and a density of 0.55),
-because its request ports crowd one corner of the die. A later run to
-global routing gave 10,675 hold buffers from the clock tree step, about as
-many as on the RTL of release 1.0 (note (d)). Every one sits on an input
-that goes straight into flops (the request ports 3,988, K_T 3,011, the
-jump tweak and tag 1,781, the lane block 1,389), and none on the bubble
-delay line or the wait line. All 21 overflowed edges lay in a 13 um square
-at the top left corner, where the request ports enter and about 4,000 hold
-buffers, the request skids and most of the job line are placed. The unit
-therefore gets a routing layer adjustment of 20% instead of the platform's
-25% (``syn/fastroute.tcl``), and global routing then has no overflow. In
-the third run the detailed route took 113 minutes on two cores, peaked at
-13.0 GB and ended with no violations, but hold at BC is 4.0 ps short on
-the result RAM's write data, where routing took about 19 ps of the 15 ps
-margin. The unit does not pass sign-off on the present RTL. A larger hold
-margin is the next thing to try. The netlist passes the gate-level reset
-check.
+The small ``sj_tweak_gen`` does not pass sign-off on the present RTL. Its
+row gives its best run, with a 15 ps hold margin. There the clock tree step
+inserted 10,675 hold buffers, all on inputs that go straight into flops
+and none on the bubble delay line or the wait line. Of them, 3,988 sit on
+the request ports, 3,011 on K_T, 1,781 on the jump tweak and tag and 1,389
+on the lane block. The detailed route took 113 minutes on two
+cores, peaked at 13.0 GB and ended with no violations, but hold at BC is
+4.0 ps short on the result RAM's write data, where routing took about
+19 ps of the margin. With the present 25 ps margin the clock tree step
+inserted 11,633 hold buffers, and after global routing the unit had 47,871
+cells, no overflow, +38.3 ps of setup at WC and every hold path repaired to
+25 ps. That run was not routed, because the detailed routes here run one at
+a time in the machine's memory and both context unit routes went first.
+The routed run's netlist passes the gate-level reset check.
 
-Both builds of ``sj_ctx`` were not laid out on the present RTL. A run of
-the small unit was stopped before its detailed route, which did not fit in
-memory beside the tweak generator's.
+Both builds of ``sj_ctx`` passed sign-off at their first runs on the
+present RTL (notes (f) and (h)).
 
 Gate-level reset check
 ----------------------

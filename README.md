@@ -66,8 +66,8 @@ chip.
 
 | build | entries laid out | cells | macros | area (um2) |
 |---|---|---|---|---|
-| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 277,286 | 40 | 45,479 |
-| large | 4: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs` | 128,969 | 31 | 23,636 |
+| small | 11: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs`, `sj_scope`, `sj_xts_seq:enc`, `sj_xts_seq:dec`, `sj_cts`, `sj_tweak_gen`, `sj_tweak_jump`, `sj_keymgr` | 278,375 | 40 | 45,580 |
+| large | 4: `sj_ingress`, `sj_egress`, `sj_ctx`, `sj_regs` | 130,408 | 31 | 23,812 |
 | both | 6: rounds 1, 2 and 14 of the encrypt and the decrypt lane | 75,113 | none | 9,253 |
 
 ## Features
@@ -109,13 +109,13 @@ with any data, or by a reset.
 Release 1.0 is commit 3d7047d. Its runs were made on the RTL of commit
 03f475d and are kept in `doc/implementation.rst`. The present RTL is not a
 release. It differs from release 1.0 in two mends of the 40-cycle latency,
-and its layouts are not complete:
+and one of its layout entries misses sign-off:
 
 - A chunk of an I/O whose unit size is not a multiple of 16 sends its
   first segment at once. When it ends inside its unit its egress header, if
-  it has one, goes with that segment, and when it runs past the unit's end the header follows
-  once the planner has worked out the chunk's egress count (`sj_planner`,
-  design review DR25 and DR27).
+  it has one, goes with that segment, and when it runs past the unit's end
+  the header follows once the planner has worked out the chunk's egress
+  count (`sj_planner`, design review DR25 and DR27).
 - In the small build every tweak encryption takes a slot of write lane 0
   that the write port has kept free with a one-cycle bubble (`sj_tweak_gen`,
   `sj_ingress`, `sj_xts_seq`, design review DR26).
@@ -123,10 +123,10 @@ and its layouts are not complete:
 Every stage of `make ci` passes on the present RTL, both builds meet 575
 MHz in `make synth`, and both netlists pass `make gate` (see the
 measured results for the runs). Of the seven layout entries the mends
-changed, both builds of `sj_ingress` and both directions of the small
-`sj_xts_seq` pass sign-off on this RTL. The small `sj_tweak_gen` routes now
-but misses hold at the fast corner by 4.0 ps. Both builds of `sj_ctx` (new
-planner logic) have not been laid out on this RTL.
+changed, both builds of `sj_ingress` and `sj_ctx` and both directions of
+the small `sj_xts_seq` pass sign-off on this RTL. The small `sj_tweak_gen`
+routes but misses hold at the fast corner by 4.0 ps (see the known
+issues).
 
 Formal verification stands as in release 1.0, with the egress and planner
 proofs extended to headers that follow their chunk's first segment. The
@@ -159,7 +159,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | order and no plaintext at 4 contexts and 2 slots, proved unit by unit at the interfaces and composed | proved, a bounded proof at a depth that reaches two interleaved I/Os with a stealing tail | unbounded: descriptor intake (at narrowed byte counts), port and chunk buffer, sequencer (both directions, one lane), stealing unit (one and two lanes), egress (one lane), tweak generator, and the repacker's group contract (one lane). Bounded: the repacker's tracked byte at 7 cycles, which reach two interleaved I/Os with a stealing tail (cover at step 6), the planner at 9 cycles (two interleaved I/Os with a stealing tail need 10), and at two lanes the sequencer at 15 cycles (both directions, reaching the interleaved stealing pair) and egress at 7 (reaching pieces on both lanes, a stealing pair and a piece ahead of its header, not the RAM path). The composition has gaps, listed in the known issues. The whole-block order task stays undecided and is not a default task | | `make formal` (jobs `intake`, `ingress`, `planner`, `repack`, `seq`, `cts`, `egress`, `tweak`) |
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of its `make synth` run above, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
-| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps) and both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). Not run on it: both builds of `sj_ctx`. The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
+| layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps), both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps), the small `sj_ctx` (+58.4 ps, +9.5 ps) and the large `sj_ctx` (+74.1 ps, +13.7 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
 | `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL, test or CI file. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
@@ -168,16 +168,21 @@ costs its direction about one cipher latency of idle slots.
 
 ## Known issues
 
-- Seven layout entries changed with the two latency mends. On the present
-  RTL both builds of `sj_ingress` and both directions of the small
-  `sj_xts_seq` pass sign-off. The small `sj_tweak_gen` misses sign-off after
-  three attempts. The first two stopped in global routing on congestion at
-  the die corner where the request ports enter (21 overflowed edges at 45%
-  utilization, 27 at 35% with a placement density of 0.55). With the
-  routing layer adjustment at 20% instead of the platform's 25% the third
-  routed with no DRC and +70.1 ps of setup at WC, but missed hold at BC by
-  4.0 ps. A larger hold margin than its 15 ps is the next thing to try.
-  Both builds of `sj_ctx` were not laid out again. Of the other 14 entries, the small `sj_cts` and rounds 1, 2 and 14
+- The small `sj_tweak_gen` misses layout sign-off on the present RTL, after
+  three attempts with a 15 ps hold margin. The first two stopped in global
+  routing on congestion at the die corner where the request ports enter
+  (21 overflowed edges at 45% utilization, 27 at 35% with a placement
+  density of 0.55). With the routing layer adjustment at 20% instead of the
+  platform's 25% the third routed with no DRC and +70.1 ps of setup at WC,
+  but missed hold at BC by 4.0 ps on the result RAM's write data. A fourth
+  run with the present 25 ps margin had no overflow, +38.3 ps of setup at
+  WC and every hold path repaired to 25 ps after global routing, but its
+  detailed route was not run, because the machine holds one such route at
+  a time and both `sj_ctx` routes went first.
+- The other six layout entries that changed with the two latency mends
+  pass sign-off on the present RTL: both builds of `sj_ingress` and
+  `sj_ctx` and both directions of the small `sj_xts_seq`. Of the other 14
+  entries, the small `sj_cts` and rounds 1, 2 and 14
   of both AES lanes ran on sources and flow settings equal to those of
   commit 4f5dac7 and every later commit, and the small `sj_egress`,
   `sj_scope`, `sj_regs`, `sj_tweak_jump` and `sj_keymgr` and the large
@@ -200,21 +205,30 @@ costs its direction about one cipher latency of idle slots.
   machine's memory was full, and two later runs failed on the machine's
   load and disk rather than the design (a formal task's 900 s wall-clock
   limit with the solver at half a core, and a full disk during the
-  coverage build). The runs counted here passed whole.
+  coverage build). The runs counted here passed whole. Two later runs on
+  a clean clone of the present sources, on three and five cores beside
+  detailed routes, stopped in `make formal`, where the egress job's
+  `bmc_l2` task reached the job's 900 s limit, which sby counts from the
+  start of the job. In the first of them sby then hung with its engines
+  ended, until it was killed 20 minutes later. The egress job took 595 s
+  in the passing run of the measured results. Every other formal job
+  passed in the first of the two, and the second was stopped after the
+  `jump` job to give a route its cores. Neither reached `make coverage` or
+  `make mutants`.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
   margin costs setup slack, and the large ingress unit went from +145.9 to
-  +74.8 ps at WC. The small key manager, tweak generator and context unit
-  get a 15 ps margin too, the encrypt sequencer 20 ps and the decrypt
-  sequencer 30 ps, after its first route on the present RTL missed hold at
-  BC by 2.3 ps. The egress and
+  +74.8 ps at WC. The small key manager and context unit get a 15 ps
+  margin too, the small tweak generator 25 ps, the encrypt sequencer 20 ps
+  and the decrypt sequencer 30 ps, after its first route on the present
+  RTL missed hold at BC by 2.3 ps. The egress and
   stealing units pass without a margin, with only 1.8 and 7.8 ps of hold at
   BC, so they should get one when their logic next changes.
-- The detailed routes need 4 to 16 GB each on a 23 GB machine and from 15
-  minutes (an AES round) to 1 hour each on two or three cores, so at most
-  two can run at once beside the other work, and the large `sj_ctx` only
-  beside small ones.
+- The detailed routes need 4 to 18 GB each on a 23 GB machine and
+  from 15 minutes (an AES round) to about 2 hours each on two to seven
+  cores, so at most two can run at once beside the other work, and the
+  large `sj_ctx` and small `sj_tweak_gen` only beside small ones.
 - Only units are laid out. The whole `sj_top`, rounds 3 to 13 of the lanes
   (round 2's logic with other key schedule constants) and the large build's
   units other than its four entries are timed by `make synth` alone, which
