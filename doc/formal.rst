@@ -2363,8 +2363,10 @@ All tasks ran with ``smtbmc bitwuzla``, two at a time, as ``formal/run.sh``
 runs them, on the shared machine (load average about 4 on 8 cores). The
 whole job took 11 min 29 s of wall time. The Yosys runs that prepare the
 tasks and the one-lane tasks took the first 5 min 40 s of it, and
-``bmc_l2`` most of the rest. Each task has a 900-second timeout, which sby
-counts from the start of the job. The two-lane tasks are described under
+``bmc_l2`` most of the rest. Each task has a 1,800-second timeout, which
+sby counts from the start of the job. A later run on a busier machine took
+647 s before ``bmc_l2`` started and reached the earlier limit of 900 s
+inside ``bmc_l2``, so the limit is now twice that. The two-lane tasks are described under
 Two lanes.
 
 .. list-table::

@@ -55,7 +55,9 @@ cover_ram_l2: depth 18
 control_l2: mode bmc
 control_l2: depth 12
 control_l2: expect fail
-timeout 900
+# sby counts the limit from the start of the job, and on a loaded machine
+# the tasks ahead of bmc_l2 took 650 s
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

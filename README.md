@@ -209,12 +209,13 @@ costs its direction about one cipher latency of idle slots.
   a clean clone of the present sources, on three and five cores beside
   detailed routes, stopped in `make formal`, where the egress job's
   `bmc_l2` task reached the job's 900 s limit, which sby counts from the
-  start of the job. In the first of them sby then hung with its engines
+  start of the job (now 1,800 s). In the first of them sby then hung with its engines
   ended, until it was killed 20 minutes later. The egress job took 595 s
   in the passing run of the measured results. Every other formal job
   passed in the first of the two, and the second was stopped after the
   `jump` job to give a route its cores. Neither reached `make coverage` or
-  `make mutants`.
+  `make mutants`. The egress job alone, on a quiet machine, also reached
+  the 900 s limit in `bmc_l2` after 647 s of earlier tasks.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
