@@ -160,7 +160,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of its `make synth` run above, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps), both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps), the small `sj_ctx` (+58.4 ps, +9.5 ps) and the large `sj_ctx` (+74.1 ps, +13.7 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL, test or CI file. Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
+| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL or test, and raise the egress formal job's limit from 900 to 1,800 s (see the known issues). Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
