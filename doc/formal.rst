@@ -1205,8 +1205,8 @@ the task has a 2,700 s limit instead of the 900 s of the other two tasks.
 Step 8 is the first step in which a ``tq_pop`` segment can leave, so the
 bound includes the second unit of an I/O, a held block, a failed tail
 segment (the overrun cut) and a late egress header, but not two
-interleaved I/Os with a stealing tail. ``cover`` reaches, within 14 steps, a chunk with two units (step 6),
-a header with ``io_end`` (step 6), a held block and an overrun cut after a
+interleaved I/Os with a stealing tail. ``cover`` reaches, within 14
+steps, a chunk with two units (step 6), a header with ``io_end`` (step 6), a held block and an overrun cut after a
 held block (step 7), a ``tq_pop`` segment and a late header taken after its
 chunk's first segment (``late_hdr``, both step 8) and the hard case. There a
 chunk's segment holds a block, then a chunk of another context's I/O
@@ -2364,10 +2364,8 @@ runs them, on the shared machine (load average about 4 on 8 cores). The
 whole job took 11 min 29 s of wall time. The Yosys runs that prepare the
 tasks and the one-lane tasks took the first 5 min 40 s of it, and
 ``bmc_l2`` most of the rest. Each task has a 1,800-second timeout, which
-sby counts from the start of the job. A later run on a busier machine took
-647 s before ``bmc_l2`` started and reached the earlier limit of 900 s
-inside ``bmc_l2``, so the limit is now twice that. The two-lane tasks are described under
-Two lanes.
+sby counts from the start of the job. The two-lane tasks are described
+under Two lanes.
 
 .. list-table::
    :header-rows: 1

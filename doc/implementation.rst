@@ -1109,7 +1109,8 @@ or of the expected plaintext, which was tried on the RTL.
 The testbench takes the build's parameters, and ``GATE_BUILD=large`` runs
 the large build (two lanes, 256-bit beats, so each 32-byte chunk is one
 beat). On the present RTL the test passed on the RTL and on the netlists of
-both ``make synth`` runs above, in the same number of cycles on each: ``PASS sj_top_gate (1411 checks, 1155 cycles)`` on the small build
+both ``make synth`` runs above, in the same number of cycles on each:
+``PASS sj_top_gate (1411 checks, 1155 cycles)`` on the small build
 (529,659 cells and 51 macros) and ``PASS sj_top_gate (1681 checks, 1373
 cycles)`` on the large build (1,149,537 cells and 97 macros). The small run
 of ``make gate`` took 4.6 minutes and at most 5.4 GB, the large one 12.2

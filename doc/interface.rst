@@ -556,8 +556,9 @@ the slot row or by the unwrap finding result 2 or 3. It ends in
 ``E = L + 746`` (XTS-AES-128) or ``L + 1448`` (XTS-AES-256), or in
 ``L + 726`` and ``L + 1422`` when the unwrap finds result 2 or 3. A row
 write that meets the zero write of a zeroize of another slot waits a
-cycle, and the load then ends one cycle later. A load refused by its checks ends in its check cycle (``E = L + 1``), and a load
-aborted by a zeroize ends in the cycle after the zeroize's command cycle
+cycle, and the load then ends one cycle later. A load refused by its
+checks ends in its check cycle (``E = L + 1``), and a load aborted by a
+zeroize ends in the cycle after the zeroize's command cycle
 (``E = Z + 1``).
 ``LOAD_STATUS`` shows busy clear and ``IRQ_STATUS`` shows load done two
 cycles after ``E``.

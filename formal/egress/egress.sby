@@ -55,8 +55,8 @@ cover_ram_l2: depth 18
 control_l2: mode bmc
 control_l2: depth 12
 control_l2: expect fail
-# sby counts the limit from the start of the job, and on a loaded machine
-# the tasks ahead of bmc_l2 took 650 s
+# sby counts the limit from the start of the job, and the tasks ahead of
+# bmc_l2 once took 647 s of it
 timeout 1800
 
 [engines]

@@ -179,10 +179,8 @@ costs its direction about one cipher latency of idle slots.
   WC and every hold path repaired to 25 ps after global routing, but its
   detailed route was not run, because the machine holds one such route at
   a time and both `sj_ctx` routes went first.
-- The other six layout entries that changed with the two latency mends
-  pass sign-off on the present RTL: both builds of `sj_ingress` and
-  `sj_ctx` and both directions of the small `sj_xts_seq`. Of the other 14
-  entries, the small `sj_cts` and rounds 1, 2 and 14
+- The 14 layout entries that the latency mends did not change ran on
+  earlier commits. The small `sj_cts` and rounds 1, 2 and 14
   of both AES lanes ran on sources and flow settings equal to those of
   commit 4f5dac7 and every later commit, and the small `sj_egress`,
   `sj_scope`, `sj_regs`, `sj_tweak_jump` and `sj_keymgr` and the large
@@ -208,14 +206,15 @@ costs its direction about one cipher latency of idle slots.
   coverage build). The runs counted here passed whole. Two later runs on
   a clean clone of the present sources, on three and five cores beside
   detailed routes, stopped in `make formal`, where the egress job's
-  `bmc_l2` task reached the job's 900 s limit, which sby counts from the
-  start of the job (now 1,800 s). In the first of them sby then hung with its engines
-  ended, until it was killed 20 minutes later. The egress job took 595 s
+  `bmc_l2` task reached the job's limit of 900 s (now 1,800 s), which sby
+  counts from the start of the job. In the first of them sby then hung with
+  its engines ended, until it was killed 20 minutes later. The egress job took 595 s
   in the passing run of the measured results. Every other formal job
   passed in the first of the two, and the second was stopped after the
   `jump` job to give a route its cores. Neither reached `make coverage` or
-  `make mutants`. The egress job alone, on a quiet machine, also reached
-  the 900 s limit in `bmc_l2` after 647 s of earlier tasks.
+  `make mutants`. The egress job alone, on a machine idle but for the
+  last minutes of a layout run, also reached the 900 s limit in `bmc_l2`
+  after 647 s of earlier tasks.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
