@@ -21,6 +21,10 @@ unit proofs add up to the block's two invariants and where they do not yet.
 ``make formal`` runs every default task of every job with two engines at a
 time, writes the work folders and logs to ``build/formal``, prints one line
 per task and the wall time of each job, and fails unless every task passes.
+The jobs run one after another, except the planner job, which starts once
+the egress job is done and runs beside the jobs that follow. Its bounded
+proof is one task of about 20 minutes, which alone would leave the second
+engine idle.
 ``FORMAL_SKIP`` names ``job:task`` pairs to leave out. ``make ci`` runs
 ``make formal`` whole. The two order tasks of the ``top`` job do not finish
 (see Top level), so they are not default tasks and run only when named.
