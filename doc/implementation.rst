@@ -945,8 +945,9 @@ cores, peaked at 13.0 GB and ended with no violations, but hold at BC is
 19 ps of the margin. With the present 25 ps margin the clock tree step
 inserted 11,633 hold buffers, and after global routing the unit had 47,871
 cells, no overflow, +38.3 ps of setup at WC and every hold path repaired to
-25 ps. That run was not routed, because the detailed routes here run one at
-a time in the machine's memory and both context unit routes went first.
+25 ps with 156 more hold buffers. Its detailed route did not converge. After 28 iterations and almost three
+hours on six cores it still had 46 violations, most of them end-of-line
+spacing on M2 and M4, and it was stopped there.
 The routed run's netlist passes the gate-level reset check.
 
 Both builds of ``sj_ctx`` passed sign-off at their first runs on the
@@ -1160,17 +1161,15 @@ What was not run
   timing is known only from ``make synth``, before placement.
 * Rounds 3 to 13 of the lanes were not laid out. They differ from round 2
   only in the key schedule constants.
-* ``make pnr``'s default list was not run whole in one go. The small
-  ``sj_ingress`` and the small encrypt ``sj_xts_seq`` ran on the present
-  RTL, and both builds of ``sj_ctx``, the large ``sj_ingress``, the small
-  decrypt ``sj_xts_seq`` and the small ``sj_tweak_gen`` on the RTL of
-  release 1.0. ``make synth`` and ``make gate`` were not run on the present
-  RTL. The small ``sj_cts`` and rounds 1,
-  2 and 14 of both lanes ran on the RTL just before the sequencer's stage 1
+* ``make pnr``'s default list was not run whole in one go. Both builds of
+  ``sj_ingress`` and ``sj_ctx``, both directions of the small
+  ``sj_xts_seq`` and the small ``sj_tweak_gen`` ran on the present RTL,
+  the last without passing sign-off. The small ``sj_cts`` and rounds 1, 2
+  and 14 of both lanes ran on the RTL just before the sequencer's stage 1
   moved into ``sj_seq_unit``, and the small ``sj_egress``, ``sj_scope``,
-  ``sj_regs``, ``sj_tweak_jump``, ``sj_tweak_gen`` and ``sj_keymgr`` and the
-  large ``sj_egress`` and ``sj_regs`` on earlier commits, on all of which
-  their sources and flow settings are the same as now.
+  ``sj_regs``, ``sj_tweak_jump`` and ``sj_keymgr`` and the large
+  ``sj_egress`` and ``sj_regs`` on earlier commits, on all of which their
+  sources and flow settings are the same as now.
 * The netlist test covers one XTS-AES-128 chunk each way. Stealing,
   XTS-AES-256, zeroize, backpressure and errors were not run on a netlist,
   and no run used SDF timing.

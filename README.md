@@ -176,9 +176,13 @@ costs its direction about one cipher latency of idle slots.
   platform's 25% the third routed with no DRC and +70.1 ps of setup at WC,
   but missed hold at BC by 4.0 ps on the result RAM's write data. A fourth
   run with the present 25 ps margin had no overflow, +38.3 ps of setup at
-  WC and every hold path repaired to 25 ps after global routing, but its
-  detailed route was not run, because the machine holds one such route at
-  a time and both `sj_ctx` routes went first.
+  WC and every hold path repaired to 25 ps after global routing, with
+  11,633 hold buffers from the clock tree step and 156 from the repair
+  after global routing. Its detailed route did not converge: after 28
+  iterations and almost three hours on six cores it still had 46
+  violations, most of them end-of-line spacing on M2 and M4, and it was
+  stopped. The 15 ps run's route had ended clean in 113 minutes on two
+  cores.
 - The 14 layout entries that the latency mends did not change ran on
   earlier commits. The small `sj_cts` and rounds 1, 2 and 14
   of both AES lanes ran on sources and flow settings equal to those of
