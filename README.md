@@ -160,7 +160,7 @@ whose RTL differs from release 1.0 only in intake's descriptor copy.
 | zeroize progress at 4 contexts and 2 slots | proved | proved unbounded (`abc pdr`), its cover reached at step 41 | | `make formal` (job `top`) |
 | synthesized netlist: reset from unknown state, then a key unwrap and one chunk each way against OpenSSL | pass | pass (1,411 checks, 1,155 cycles) on the small netlist of the `make synth` run above | pass (1,681 checks, 1,373 cycles) on the large netlist of its `make synth` run above, 12.2 minutes, at most 11.9 GB | `make gate` (`GATE_BUILD=large` for the large build) |
 | layout sign-off (routed, no DRC, no negative setup or hold at WC and BC) | every entry of the default list | on the present RTL: the small `sj_ingress` (setup +171.8 ps at WC, hold +17.5 ps at BC), the large `sj_ingress` (+80.3 ps, +17.6 ps), both directions of the small `sj_xts_seq` (encrypt +68.8 ps, +0.8 ps, decrypt +121.2 ps, +17.4 ps), the small `sj_ctx` (+58.4 ps, +9.5 ps) and the large `sj_ctx` (+74.1 ps, +13.7 ps) pass. The small `sj_tweak_gen` fails: routed with no DRC and +70.1 ps of setup at WC, but hold at BC is -4.0 ps (see the known issues). The other 14 entries pass on earlier commits with the same sources and settings | | `make pnr` |
-| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 61.9 minutes (3,713 s) on commit 9405d8b with `taskset -c 0-4`, beside a layout, synthesis and a netlist test, formal included (the `planner` job 16 minutes of it, `egress` 10). Later commits change no RTL or test, and raise the egress formal job's limit from 900 to 1,800 s (see the known issues). Release 1.0's run took 60.0 minutes on two cores | | `.ci/run` |
+| `.ci/run`, clean clone, empty `HOME` | within the CI limit of two hours | passed in 95.1 minutes (5,706 s) on commit 1400c26 on two cores (`taskset -c 0,1`) beside a detailed route: `make formal` 55.3 minutes (the `planner` job 20, `egress` 14), `make coverage` 29.8 and `make mutants` 7.2. CI's own machine ran the same commit in 121.2 minutes (7,270 s). With the planner job beside the formal jobs after egress, commit 678e3b6 passed in 85.8 minutes (5,150 s) on two cores, `make formal` 42.0 of them | | `.ci/run` |
 
 The 520-byte figures have no target. Each unit with a tail sends its
 recombined block through the cipher after the held block has left it, so it
@@ -178,10 +178,9 @@ costs its direction about one cipher latency of idle slots.
   run with the present 25 ps margin had no overflow, +38.3 ps of setup at
   WC and every hold path repaired to 25 ps after global routing, with
   11,633 hold buffers from the clock tree step and 156 from the repair
-  after global routing. Its detailed route did not converge: after 28
-  iterations and almost three hours on six cores it still had 46
-  violations, most of them end-of-line spacing on M2 and M4, and it was
-  stopped. The 15 ps run's route had ended clean in 113 minutes on two
+  after global routing. Its detailed route did not converge: after 44
+  iterations and three and a half hours on six cores it still had 7
+  violations, and it was stopped. The 15 ps run's route had ended clean in 113 minutes on two
   cores.
 - The 14 layout entries that the latency mends did not change ran on
   earlier commits. The small `sj_cts` and rounds 1, 2 and 14
@@ -199,26 +198,18 @@ costs its direction about one cipher latency of idle slots.
   cycle more than before, and `desc_ready` rises five cycles after
   `desc_valid` at the earliest (39 cycles when the namespace's unit size is
   not a multiple of 16).
-- `.ci/run` took 60.0 minutes on two cores with a layout and other jobs
-  on the other six cores, at the one-hour target, and 72.3
-  minutes on the release candidate while those jobs at times filled the
-  memory. An earlier `.ci/run` on the same RTL failed on two wall-clock
-  time-outs of 600 s, in tests that take 3 and 17 s alone, while the
-  machine's memory was full, and two later runs failed on the machine's
-  load and disk rather than the design (a formal task's 900 s wall-clock
-  limit with the solver at half a core, and a full disk during the
-  coverage build). The runs counted here passed whole. Two later runs on
-  a clean clone of the present sources, on three and five cores beside
-  detailed routes, stopped in `make formal`, where the egress job's
-  `bmc_l2` task reached the job's limit of 900 s (now 1,800 s), which sby
-  counts from the start of the job. In the first of them sby then hung with
-  its engines ended, until it was killed 20 minutes later. The egress job took 595 s
-  in the passing run of the measured results. Every other formal job
-  passed in the first of the two, and the second was stopped after the
-  `jump` job to give a route its cores. Neither reached `make coverage` or
-  `make mutants`. The egress job alone, on a machine idle but for the
-  last minutes of a layout run, also reached the 900 s limit in `bmc_l2`
-  after 647 s of earlier tasks.
+- `.ci/run` takes far longer than the half hour that CI aims at, and is at
+  the CI limit of two hours. On commit 1400c26 it took 95.1 minutes here
+  on two cores (`taskset -c 0,1`, beside a detailed route) and 121.2
+  minutes on CI's own machine, just over the limit. `make formal` took
+  55.3 minutes of the run here. Its two longest tasks vary from run to
+  run: the planner's bounded proof takes about 20 minutes, and the egress
+  job's two-lane proof took 8 minutes there but reached the job's earlier
+  limit of 900 s in three runs here, two of them beside detailed routes,
+  so that limit is now 1,800 s. The planner job now runs beside the formal
+  jobs after egress, and the run of commit 678e3b6 took 85.8 minutes
+  (5,150 s) here on two cores beside the same route, `make formal` 42.0 of them. The formal
+  limits are wall-clock, so a slow or loaded machine can still fail a run.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
