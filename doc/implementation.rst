@@ -945,8 +945,9 @@ cores, peaked at 13.0 GB and ended with no violations, but hold at BC is
 19 ps of the margin. With the present 25 ps margin the clock tree step
 inserted 11,633 hold buffers, and after global routing the unit had 47,871
 cells, no overflow, +38.3 ps of setup at WC and every hold path repaired to
-25 ps with 156 more hold buffers. Its detailed route did not converge. After 44 iterations and three and a half
-hours on six cores it still had 7 violations, and it was stopped there.
+25 ps with 156 more hold buffers. Its detailed route did not converge.
+After 44 iterations and three and a half hours on six cores it still had 7
+violations, and it was stopped there.
 The routed run's netlist passes the gate-level reset check.
 
 Both builds of ``sj_ctx`` passed sign-off at their first runs on the

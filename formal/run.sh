@@ -24,8 +24,9 @@ default_tasks() {
 # Runs the default tasks of a job that FORMAL_SKIP leaves, prints a line per
 # task and the job's wall time, and fails when sby fails
 run_job() {
-  local sby_file=$1 name start status task defaults tasks=()
+  local sby_file=$1 name log start status task defaults tasks=()
   name=$(basename "$sby_file" .sby)
+  log="$build/$name.log"
   defaults=$(default_tasks "$sby_file")
   for task in $defaults; do
     if [[ "$skip" == *" $name:$task "* ]]; then
@@ -39,12 +40,12 @@ run_job() {
   fi
 
   start=$(date +%s)
-  sby -f -j "$jobs" --prefix "$build/$name" "$sby_file" "${tasks[@]}" > "$build/$name.log" 2>&1
+  sby -f -j "$jobs" --prefix "$build/$name" "$sby_file" "${tasks[@]}" > "$log" 2>&1
   status=$?
-  grep -E '\] DONE \(' "$build/$name.log" | sed -e 's/^SBY [0-9:]* \[//' -e 's/\] DONE / /'
+  grep -E '\] DONE \(' "$log" | sed -e 's/^SBY [0-9:]* \[//' -e 's/\] DONE / /'
   echo "$name took $(($(date +%s) - start)) s"
   if [ "$status" -ne 0 ]; then
-    echo "FAIL $name, see $build/$name.log"
+    echo "FAIL $name, see $log"
     return 1
   fi
 }
@@ -53,7 +54,6 @@ run_job() {
 beside_pid=
 start_beside() {
   [ -n "$beside_pid" ] && return
-  rm -f "$build/$beside.lines"
   run_job "formal/$beside/$beside.sby" > "$build/$beside.lines" 2>&1 &
   beside_pid=$!
 }

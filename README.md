@@ -177,10 +177,10 @@ costs its direction about one cipher latency of idle slots.
   but missed hold at BC by 4.0 ps on the result RAM's write data. A fourth
   run with the present 25 ps margin had no overflow, +38.3 ps of setup at
   WC and every hold path repaired to 25 ps after global routing, with
-  11,633 hold buffers from the clock tree step and 156 from the repair
-  after global routing. Its detailed route did not converge: after 44
-  iterations and three and a half hours on six cores it still had 7
-  violations, and it was stopped. The 15 ps run's route had ended clean in 113 minutes on two
+  11,633 hold buffers from the clock tree step and 156 from that repair.
+  Its detailed route did not converge: after 44 iterations and three and
+  a half hours on six cores it still had 7 violations, and it was
+  stopped. The 15 ps run's route had ended clean in 113 minutes on two
   cores.
 - The 14 layout entries that the latency mends did not change ran on
   earlier commits. The small `sj_cts` and rounds 1, 2 and 14
@@ -208,8 +208,9 @@ costs its direction about one cipher latency of idle slots.
   limit of 900 s in three runs here, two of them beside detailed routes,
   so that limit is now 1,800 s. The planner job now runs beside the formal
   jobs after egress, and the run of commit 678e3b6 took 85.8 minutes
-  (5,150 s) here on two cores beside the same route, `make formal` 42.0 of them. The formal
-  limits are wall-clock, so a slow or loaded machine can still fail a run.
+  (5,150 s) here on two cores beside the same route, `make formal` 42.0
+  of them. The formal limits are wall-clock, so a slow or loaded machine
+  can still fail a run.
 - The hold misses of the ingress unit and the decrypt sequencer on their
   register-file macros' write data are closed by a hold repair margin of 15
   ps (ingress) and 20 ps (sequencer) with a higher hold buffer cap. The
